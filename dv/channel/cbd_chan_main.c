@@ -1,16 +1,3 @@
-/* cbd_chan_main.c - command-line driver for the channel generator.
- * usage: cbd_chan [-f scenario] [-e 'line']... [-s seed] [-n sigma] [-N nsamples]
- *                 [-b] [-o samples_out] [-t truth_out]
- * Scenario lines (file or -e, '#' starts a comment; -s/-n/-N override):
- *   seed NAME | sigma S | nsamples N
- *   burst MODE RATE START FRAC PPM FREQ RAMP PHASE EBN0 LEN [UW [PILOT [STOP]]]
- *         (MODE bpsk|qpsk|oqpsk or 0|1|2; EBN0 is the amplitude when sigma = 0;
- *          UW/PILOT accept 0x.., 0 = default; STOP -1 = none)
- *   amp BURST A | step BURST SYMBOL DEG | cw FREQ AMP START STOP
- * Samples: "I Q" text lines, or with -b int16 pairs (host order, I first).
- * Truth: one line per burst: burst B mode M rate R start S uw_pos P amp A
- *        nsym N end E nbits K bits 0101... (payload bits, transmit order)
- * Default nsamples: end of the last burst or CW + 256. */
 #include "cbd_channel.h"
 #include <stdint.h>
 #include <stdio.h>

@@ -1,6 +1,3 @@
-/* cbd_chan_selftest.c - checks of the channel generator; exits 1 on failure.
- * Uses its own (direct-formula, float) RRC matched filter and its own model of
- * timing and carrier phase, so it checks the library against the spec. */
 #include "cbd_channel.h"
 #include <math.h>
 #include <stdio.h>

@@ -1,4 +1,3 @@
-/* cbd_channel.c - Centralia-BDM DV channel generator, see cbd_channel.h. */
 #include "cbd_channel.h"
 #include <math.h>
 #include <stdint.h>

@@ -1,27 +1,3 @@
-/* cbd_channel.h - Centralia-BDM DV channel generator (plain C99 + libm).
- *
- * Complex stream at fs = 76800 samples/s, 12-bit signed I/Q (round to nearest,
- * saturate to -2048..2047) = AWGN + bursts + CW tones.  DPI-friendly: only
- * int, long long, double and const char* cross the boundary.
- *
- * Conventions
- *  - Sample index n counts from 0 (first cbd_chan_next call).
- *  - Burst symbol index s counts every transmitted symbol from 0: 0..127
- *    carrier, 128..159 alternating, 160..191 UW, 192.. payload (data symbols
- *    with a 16-symbol pilot block after every 256 data symbols, none after the
- *    last).  Data symbol d is burst symbol 192 + d + 16*(d/256).
- *  - Centre of burst symbol s (I component) = start + timing_frac +
- *    s*sps*(1+ppm*1e-6) in samples (fractional); OQPSK Q is a further
- *    sps*(1+ppm*1e-6)/2 later.
- *  - Carrier phase = phi0 + 2*pi*(f0*t + r*t*t/2) (+ phase steps), with t in
- *    seconds measured from the centre of burst symbol 0 (start + frac).
- *  - Phase steps and the stop symbol act from the first sample n >= centre
- *    of that burst symbol (ceil of the centre).
- *  - Amplitude: sigma > 0: A = sigma*sqrt(Es/N0 / sps), Es/N0 = Eb/N0 *
- *    bits/symbol.  sigma == 0: the ebn0_db argument IS the amplitude A (LSB).
- *    cbd_chan_set_amp() overrides either.  Unit symbols give mean power A^2.
- *  - Functions returning int give -1 on a bad handle/argument.
- */
 #ifndef CBD_CHANNEL_H
 #define CBD_CHANNEL_H
 #ifdef __cplusplus

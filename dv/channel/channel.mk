@@ -1,6 +1,3 @@
-# dv/channel/channel.mk - channel generator build rules (include from the top
-# Makefile, or run from the repo root: make -f dv/channel/channel.mk chan-selftest).
-# Outputs go to $(BUILD)/channel (BUILD defaults to build).
 _chan_goal := $(.DEFAULT_GOAL)
 BUILD      ?= build
 CHAN_SRC   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
@@ -8,6 +5,8 @@ CHAN_OUT   := $(BUILD)/channel
 CHAN_CC    ?= cc
 CHAN_FLAGS ?= -std=c99 -O2 -Wall -Wextra -pedantic
 CHAN_DEPS  := $(CHAN_SRC)/cbd_channel.h $(CHAN_SRC)/cbd_channel.c
+
+TESTS += chan-selftest
 
 .PHONY: chan chan-selftest
 chan: $(CHAN_OUT)/cbd_chan $(CHAN_OUT)/libcbd_channel.a $(CHAN_OUT)/cbd_chan_selftest
