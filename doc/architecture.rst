@@ -80,7 +80,7 @@ Power, moving sum and floor
 
 - Bin power is ``P = Xr^2 + Xi^2``, unsigned 32 bits.
 - The moving sum ``S[k]`` is the sum of the last four processed frames' powers, 34 bits. After reset, a late frame or a scanner restart the history is empty, and missing frames count as zero.
-- The learning count L counts processed frames since that restart, saturating at 255. The frame being processed has L = 0 for the first frame.
+- The learning count L counts processed frames since that restart, saturating at 255. The frame being processed has L = 0 for the first frame. The hot counts are cleared with the history. A restart does not clear the floor.
 - The floor ``F[k]`` is unsigned 34 bits. In the frame with L = 3 it is loaded with ``S[k]``. In later frames it is updated after the peak tests of that frame, as below, and the tests of a frame always use the floor from before its update.
 
 Peak tests
@@ -97,12 +97,12 @@ The shoulder on each side is the lower of the two neighbouring bins. A windowed 
 Floor freeze and update
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-For every bin, ``near[k]`` is true when any bin within k - 2 to k + 2 passes the alpha test in this frame. The hot count ``H[k]`` (6 bits) becomes ``min(H[k] + 1, 63)`` when near and 0 otherwise. From L = 4 on, the floor is updated with ``F = F + ((S - F) >>> shift)``, using the floor shift setting and a signed difference, unless near is true and the new H is at most the freeze setting. A floor therefore stays frozen for at most the freeze setting (default 48 frames, the carrier, preamble and moving-sum tail of a 2,400-baud burst), so a steady interferer sinks into its own floor.
+For every bin, ``near[k]`` is true when any bin within k - 2 to k + 2 passes the alpha test in this frame. The alpha test, near and H are evaluated in every processed frame with the floor as it stands, which is zero after reset. The hot count ``H[k]`` (6 bits) becomes ``min(H[k] + 1, 63)`` when near and 0 otherwise. From L = 4 on, the floor is updated with ``F = F + ((S - F) >>> shift)``, using the floor shift setting and a signed difference, unless near is true and the new H is at most the freeze setting. A floor therefore stays frozen for at most the freeze setting (default 48 frames, the carrier, preamble and moving-sum tail of a 2,400-baud burst), so a steady interferer sinks into its own floor.
 
 Interpolation
 ~~~~~~~~~~~~~
 
-For a peak at bin k, ``N = S[k+1] - S[k-1]`` and ``D = 2 * (2 S[k] - S[k-1] - S[k+1])``. D is positive and the magnitude of N is at most D / 2. A sequential restoring divider forms ``q = floor(|N| * 256 / D)`` in 9 bits, and the offset is ``delta = q`` or ``-q`` with the sign of N. The peak's tone is ``ks * 256 + delta`` in 1/256 bin, where ks is k as a signed bin (k - 256 for k of 128 or more), so 1 unit is 1.171875 Hz.
+For a peak at bin k, ``N = S[k+1] - S[k-1]`` and ``D = 2 * (2 S[k] - S[k-1] - S[k+1])``. D is positive and the magnitude of N is at most D / 2. A sequential restoring divider forms ``q = floor(|N| * 256 / D)`` in 9 bits, and the offset is ``delta = q`` or ``-q`` with the sign of N. The peak's tone is ``ks * 256 + delta`` in 1/256 bin, taken modulo 2^16, where ks is k as a signed bin (k - 256 for k of 128 or more), so 1 unit is 1.171875 Hz. Parabolic interpolation on Hann-windowed power is biased by up to 0.115 bin between bins. That is well inside the range of the data-aided estimate (0.47 bin at 2,400 baud).
 
 Peaks leave through a FIFO in bin order 0 to 255 with the tone, ``S[k]`` and the frame index. A frame marker with the frame index goes ahead of each processed frame's peaks, also when there are none. The scanner waits when the FIFO is full, so no peak is lost.
 
@@ -120,7 +120,7 @@ DROPPED     confirmed tone that found no free context
 IGNORED     tone seen first while allocation was disabled, or confirmed while disabled
 ==========  ====================================================
 
-Each entry holds the tone, the frames of its first and last sighting, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
+Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
 
 Frame marker
 ~~~~~~~~~~~~
@@ -138,8 +138,8 @@ Each peak of frame f is handled in bin order:
 
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
-3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` takes the peak. Its last sighting becomes f and the merge counter increments. The entry's tone is not changed.
-4. Confirmation: a PENDING entry that takes a peak with ``f - first >= C`` is confirmed. C is 11 frames at 4,800 baud and 16 at 2,400, one more than the longest run of frames in which the alternating preamble of a burst can show its lines at f +- Rs/2, plus the RRC tails. On confirmation the segment lookup is repeated with the entry's tone. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
+3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
+4. Confirmation: a PENDING entry that takes a peak with ``f - first >= C`` is confirmed. C is 11 frames at 4,800 baud and 16 at 2,400, one more than the longest run of frames in which the alternating preamble of a burst can show its lines at f +- Rs/2, plus the RRC tails. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length, while C comes from the rate stored at the first sighting. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
 5. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
 Confirmation replaces any merge rule around f +- Rs/2. A preamble line, a noise peak or a fluctuation of a data spectrum is seen for too few frames to be confirmed, while a real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400). A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop. A real burst that starts near a busy context's preamble line is confirmed like any other.

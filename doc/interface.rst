@@ -116,7 +116,7 @@ Address       Name                Access  Reset         Fields
 0x000         ``ID``              RO      0xCBD0_0100   block identifier and version
 0x004         ``BUILD``           RO      build         [0] QPSK and OQPSK present, [1] Es/N0 present, [15:8] contexts, [31:16] ring depth / 256
 0x008         ``CTRL``            RW      0             [0] scanner enable, [1] allocation enable
-0x00C         ``STATUS``          RO      0             [0] pipeline idle, [1] record pending, [2] scanner learning
+0x00C         ``STATUS``          RO      0x1           [0] pipeline idle, [1] record pending, [2] scanner enabled and learning
 0x010         ``IRQ_STATUS``      W1C     0             [0] drop, [1] overrun record, [2] record sent, [3] late frame
 0x014         ``IRQ_MASK``        RW      0             same bits as ``IRQ_STATUS``
 0x018         ``BUSY``            RO      0             one bit per context owned by a burst
@@ -160,7 +160,7 @@ Address       Name                Access  Reset         Fields
 
 In the segment table n runs from 0 to 3. Segment reads return the shadow copy. ``SEG_CFG`` holds a payload length of 2,048 as 0x800.
 
-Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. ``CNT_CLEAR`` clears all of them and ``WORST_CATCHUP`` together. A counter event in the same cycle as the clear is lost.
+Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. The record counters, ``WORST_CATCHUP`` and the record and overrun interrupt bits count a record when its last word is accepted. ``CNT_CLEAR`` clears all of them and ``WORST_CATCHUP`` together. A counter event in the same cycle as the clear is lost.
 
 Write timing
 ~~~~~~~~~~~~
