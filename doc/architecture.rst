@@ -237,7 +237,7 @@ Symbol numbers here count MF samples, so they lag the input by the filter delay 
 Frequency estimate
 ~~~~~~~~~~~~~~~~~~
 
-With ``v[k] = w[4 k]`` for the 32 symbols of the window (k counted from the window start), we form ``R = sum over m = 1..16 of sum over k = m..31 of v[k] * conj(v[k - m])``, with 64-bit accumulators for the real and imaginary parts. This is the estimator of Luise and Reggiannini with M = 16, which stays within a factor of 2 of the Cramér-Rao bound at the SNRs of interest, where a one-lag estimator is 3 to 5 times worse.
+With ``v[k] = w[4 k]`` for the 32 symbols of the window (k counted from the window start), we form ``R = sum over m = 1..16 of sum over k = 16..31 of v[k] * conj(v[k - m])``, with 64-bit accumulators for the real and imaginary parts. Every lag has 16 terms, so the mean lag is 8.5 and the angle of R grows linearly with the offset. This is the estimator of Luise and Reggiannini with M = 16, which stays within a factor of 2 of the Cramér-Rao bound at the SNRs of interest, where a one-lag estimator is 3 to 5 times worse.
 
 R is shifted right by the smallest s that brings both parts into the range of 23-bit signed numbers, and the CORDIC gives its angle a (20 bits, turns). The DDS correction is ``rnd(a * K, 8)`` with K = 7710 at 4,800 baud and 3855 at 2,400, where a is taken as a signed 20-bit number. The range is +-282 Hz at 4,800 baud and +-141 Hz at 2,400.
 
@@ -268,7 +268,7 @@ The cubic Farrow interpolator at base n and fraction mu (16 bits) uses ``x[n-1]`
    t  = ((t + c1) * mu) >>> 16
    y  = sat(rnd((t + 6 x[n]) * 10923, 16), 16)
 
-Step k runs once ``w[n+2]`` exists, with ``n = tau[31:16]`` and ``mu = tau[15:0]``. It forms the on-time value at tau from ``w[n-1..n+2]`` and the midpoint value at tau - 2 from ``w[n-3..n]``, on I and Q alike. Each is normalized with ``a = sat(rnd(y * G, 16), 16)`` (Q12, carrier amplitude 4096).
+Step k runs once ``w[n+2]`` exists, with ``n = tau[31:16]`` and ``mu = tau[15:0]``. The back keeps the 8 newest MF samples of a context between jobs. A read outside those and the job's own samples gives zero, and a job runs at most 8 loop steps. This only matters if tau stalls or runs backwards. It forms the on-time value at tau from ``w[n-1..n+2]`` and the midpoint value at tau - 2 from ``w[n-3..n]``, on I and Q alike. Each is normalized with ``a = sat(rnd(y * G, 16), 16)`` (Q12, carrier amplitude 4096).
 
 Derotation and decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -323,7 +323,7 @@ The switch to the tracking gains applies from the first step of the job after th
 Symbols out
 ~~~~~~~~~~~
 
-Step k gives symbol L0 + k as ``(di, 0)`` for BPSK and ``(di, dq)`` for QPSK. For OQPSK step k (from 1 on) gives symbol L0 + k - 1 as ``(di(k-1), mdq(k))``. Symbols go to frame sync with their index.
+Step k gives symbol L0 + k as ``(di, 0)`` for BPSK and ``(di, dq)`` for QPSK. For OQPSK step k (from 1 on) gives symbol L0 + k - 1 as ``(di(k-1), mdq(k))``. Symbols go to frame sync with their index and the tau the step started from. Each job ends with a job-end beat that carries the DDS word in use, including a correction found in that same job. The frequency update to the front is sent in the estimate job, before its job-end beat.
 
 Loop gains
 ~~~~~~~~~~
@@ -355,9 +355,11 @@ Each component becomes ``s = min(max(rnd(d, 10), -7), 7)``, so the nominal ampli
 UW search
 ~~~~~~~~~
 
-For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The UW is found when ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK. The rotation R = best is fixed. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
+For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The UW is found when ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK. The rotation R = best is fixed. Frame sync sends the lock pulse to the back before it retires the job that found the UW.
 
-At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16`` (tau of the step that gave the last UW symbol, and 128 * 2^16 for OQPSK): ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
+OQPSK has one more ambiguity. Its alternating preamble is a single tone at Rs/2 (I and Q alternate half a symbol apart), so the timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then right but paired across symbols. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), a(n)). c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
+
+At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW. For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 
 Es/N0
 ~~~~~
