@@ -1,0 +1,641 @@
+// Carrier estimates, derotation, decisions, phase detector and carrier loop update.
+
+module cbd_carrier #(
+    parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
+    parameter type iq_t = cbd_pkg::iq_t,
+    parameter type gains_t = cbd_pkg::gains_t,
+    parameter int unsigned MulAW = 22,
+    parameter int unsigned MulBW = 25,
+    parameter int unsigned Lags = 16,  // M of the frequency estimate
+    localparam int unsigned MulPW = MulAW + MulBW,
+    localparam int unsigned IndexW = 16,
+    localparam int unsigned MfW = cbd_pkg::MfW,
+    localparam int unsigned AccW = 64,
+    localparam int unsigned SumW = 19,
+    localparam int unsigned GainW = cbd_pkg::GainW,
+    localparam int unsigned PhaseW = cbd_pkg::PhaseW
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,  // also disables the assertions
+    // verilator lint_on SYNCASYNCNET
+    // Burst settings
+    input cbd_pkg::rate_e rate_i,
+    input cbd_pkg::mode_e mode_i,
+    // Carrier loop state
+    input logic [PhaseW-1:0] theta_i,
+    input logic signed [31:0] nu_i,
+    input gains_t gains_i,  // acquisition or tracking set of the job
+    // Step
+    input logic step_start_i,
+    input iq_t on_i,
+    input iq_t mid_i,
+    output logic step_done_o,
+    output iq_t d_o,  // derotated on-time value
+    output iq_t md_o,  // derotated midpoint value
+    output logic ui_neg_o,
+    output logic uq_neg_o,  // uQ(k) for QPSK, uQ(k-1) for OQPSK
+    output logic [PhaseW-1:0] theta_o,
+    output logic signed [31:0] nu_o,
+    // MF samples for the estimates
+    input logic w_valid_i,
+    input logic [IndexW-1:0] w_index_i,
+    input iq_t w_i,
+    output logic est_busy_o,
+    // Estimator state
+    input iq_t recent_i[Lags],  // v[k-1] first
+    output iq_t recent_o[Lags],
+    output logic recent_we_o,
+    input logic signed [AccW-1:0] r_re_i,
+    input logic signed [AccW-1:0] r_im_i,
+    output logic signed [AccW-1:0] r_re_o,
+    output logic signed [AccW-1:0] r_im_o,
+    output logic r_we_o,
+    input logic signed [SumW-1:0] p_re_i,
+    input logic signed [SumW-1:0] p_im_i,
+    output logic signed [SumW-1:0] p_re_o,
+    output logic signed [SumW-1:0] p_im_o,
+    output logic p_we_o,
+    // Estimates at the end of a job
+    input logic finish_start_i,
+    input logic freq_end_i,  // the job holds the last frequency symbol
+    input logic phase_end_i,  // the job holds the last phase symbol
+    output logic finish_done_o,
+    output logic freq_we_o,
+    output logic [PhaseW-1:0] freq_delta_o,
+    output logic loop_start_o,
+    output logic [GainW-1:0] gain_o,
+    // Shared multipliers
+    output logic mul_req_o,
+    output logic signed [MulAW-1:0] mul0_a_o,
+    output logic signed [MulBW-1:0] mul0_b_o,
+    output logic signed [MulAW-1:0] mul1_a_o,
+    output logic signed [MulBW-1:0] mul1_b_o,
+    input logic signed [MulPW-1:0] mul0_p_i,
+    input logic signed [MulPW-1:0] mul1_p_i
+);
+
+  localparam int unsigned Window = 32;  // symbols of the frequency estimate
+  localparam int unsigned PhaseSymbols = 8;
+  localparam int unsigned EcW = 16;
+  localparam int unsigned CordicInW = 24;
+  localparam int unsigned CordicWorkW = 27;
+  localparam int unsigned AngleW = 20;
+  localparam int unsigned FitW = 23;  // R is scaled into this signed width
+  localparam int unsigned LagW = $clog2(Lags + 1);
+  localparam logic [31:0] GainNumerator = 32'd3536390726;
+  localparam int unsigned ScaleK = 7710;  // 4,800 baud, half of it at 2,400
+
+  // HELPERS
+
+  function automatic logic signed [MfW-1:0] sat16(logic signed [MulPW-1:0] value);
+    if (value > MulPW'(2 ** (MfW - 1) - 1)) begin
+      return MfW'(2 ** (MfW - 1) - 1);
+    end else if (value < -MulPW'(2 ** (MfW - 1))) begin
+      return MfW'(-(2 ** (MfW - 1)));
+    end
+    return value[MfW-1:0];
+  endfunction
+
+  // sinq of a 10-bit phase
+  function automatic logic signed [15:0] sine(logic [9:0] phase);
+    logic [7:0] index;
+    index = phase[7:0];
+    case (phase[9:8])
+      2'd0: return cbd_tables_pkg::SINE_QUARTER[index];
+      2'd1: return cbd_tables_pkg::SINE_QUARTER[8'd255-index];
+      2'd2: return -cbd_tables_pkg::SINE_QUARTER[index];
+      default: return -cbd_tables_pkg::SINE_QUARTER[8'd255-index];
+    endcase
+  endfunction
+
+  // Smallest signed width that holds the value
+  function automatic logic [6:0] signed_width(logic signed [AccW-1:0] value);
+    logic [6:0] width;
+    width = 7'd1;
+    for (int bit_index = 0; bit_index < AccW - 1; bit_index++) begin
+      if (value[bit_index] != value[AccW-1]) begin
+        width = 7'(bit_index + 2);
+      end
+    end
+    return width;
+  endfunction
+
+  logic fast;
+  logic quadrature;
+  logic offset_q;
+
+  assign fast = (rate_i == cbd_pkg::Rate4800);
+  assign quadrature = Cfg.enable_qpsk && (mode_i == cbd_pkg::ModeQpsk ||
+                                          mode_i == cbd_pkg::ModeOqpsk);
+  assign offset_q = Cfg.enable_qpsk && (mode_i == cbd_pkg::ModeOqpsk);
+
+  // STEP
+
+  typedef enum logic [2:0] {
+    StepIdle,
+    StepOnI,
+    StepOnQ,
+    StepMidI,
+    StepMidQ,
+    StepDecide,
+    StepLoop
+  } step_state_e;
+
+  step_state_e              step_state_q;
+  logic signed [      15:0] cos_on_q;
+  logic signed [      15:0] sin_on_q;
+  logic signed [      15:0] cos_mid_q;
+  logic signed [      15:0] sin_mid_q;
+  iq_t                      d_q;
+  iq_t                      md_q;
+  logic                     ui_neg_q;
+  logic                     uq_neg_q;
+  logic signed [   EcW-1:0] ec_q;
+  logic        [PhaseW-1:0] theta_q;
+  logic signed [      31:0] nu_q;
+  logic                     step_done_q;
+
+  logic signed [      31:0] half_nu;
+  logic        [PhaseW-1:0] theta_mid;
+  logic signed [ MulPW-1:0] rot_sum;
+  logic signed [ MulPW-1:0] rot_diff;
+  logic signed [   MfW-1:0] rot_real;
+  logic signed [   MfW-1:0] rot_imag;
+
+  assign half_nu   = nu_i >>> 1;
+  assign theta_mid = theta_i - half_nu;
+  assign rot_sum   = mul0_p_i + mul1_p_i;
+  assign rot_diff  = mul0_p_i - mul1_p_i;
+  assign rot_real  = sat16((rot_sum + (MulPW'(1) <<< 14)) >>> 15);
+  assign rot_imag  = sat16((rot_diff + (MulPW'(1) <<< 14)) >>> 15);
+
+  // Phase detector
+  logic                    ui_neg;
+  logic                    uq_neg;
+  logic signed [  MfW+1:0] on_q_term;
+  logic signed [  MfW+1:0] cross_term;
+  logic signed [  MfW+1:0] error_sum;
+  logic signed [MulPW-1:0] ec_wide;
+
+  assign ui_neg = d_q.i[MfW-1];
+  assign uq_neg = offset_q ? md_q.q[MfW-1] : d_q.q[MfW-1];
+  assign on_q_term = ui_neg ? -(MfW + 2)'(d_q.q) : (MfW + 2)'(d_q.q);
+  always_comb begin
+    if (offset_q) begin
+      cross_term = uq_neg ? -(MfW + 2)'(md_q.i) : (MfW + 2)'(md_q.i);
+    end else begin
+      cross_term = uq_neg ? -(MfW + 2)'(d_q.i) : (MfW + 2)'(d_q.i);
+    end
+    error_sum = on_q_term - cross_term;
+    if (quadrature) begin
+      ec_wide = (MulPW'(error_sum) * MulPW'(181)) >>> 8;
+    end else begin
+      ec_wide = MulPW'(on_q_term);
+    end
+  end
+
+  // Loop update
+  logic signed [33:0] nu_sum;
+  logic signed [31:0] nu_next;
+
+  assign nu_sum = 34'(nu_i) + 34'(mul0_p_i);
+  always_comb begin
+    if (nu_sum > 34'sh0_7fff_ffff) begin
+      nu_next = 32'sh7fff_ffff;
+    end else if (nu_sum < -34'sh0_8000_0000) begin
+      nu_next = -32'sh8000_0000;
+    end else begin
+      nu_next = nu_sum[31:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_state_q <= StepIdle;
+      cos_on_q     <= '0;
+      sin_on_q     <= '0;
+      cos_mid_q    <= '0;
+      sin_mid_q    <= '0;
+      d_q          <= '0;
+      md_q         <= '0;
+      ui_neg_q     <= 1'b0;
+      uq_neg_q     <= 1'b0;
+      ec_q         <= '0;
+      theta_q      <= '0;
+      nu_q         <= '0;
+      step_done_q  <= 1'b0;
+    end else begin
+      step_done_q <= 1'b0;
+      case (step_state_q)
+        StepIdle: begin
+          if (step_start_i) begin
+            cos_on_q     <= sine(theta_i[PhaseW-1-:10] + 10'd256);
+            sin_on_q     <= sine(theta_i[PhaseW-1-:10]);
+            cos_mid_q    <= sine(theta_mid[PhaseW-1-:10] + 10'd256);
+            sin_mid_q    <= sine(theta_mid[PhaseW-1-:10]);
+            step_state_q <= StepOnI;
+          end
+        end
+        StepOnI: begin
+          d_q.i        <= rot_real;
+          step_state_q <= StepOnQ;
+        end
+        StepOnQ: begin
+          d_q.q        <= rot_imag;
+          step_state_q <= StepMidI;
+        end
+        StepMidI: begin
+          md_q.i       <= rot_real;
+          step_state_q <= StepMidQ;
+        end
+        StepMidQ: begin
+          md_q.q       <= rot_imag;
+          step_state_q <= StepDecide;
+        end
+        StepDecide: begin
+          ui_neg_q     <= ui_neg;
+          uq_neg_q     <= uq_neg;
+          ec_q         <= sat16(ec_wide);
+          step_state_q <= StepLoop;
+        end
+        default: begin
+          nu_q         <= nu_next;
+          theta_q      <= theta_i + nu_next + PhaseW'(mul1_p_i <<< 4);
+          step_done_q  <= 1'b1;
+          step_state_q <= StepIdle;
+        end
+      endcase
+    end
+  end
+
+  assign step_done_o = step_done_q;
+  assign d_o         = d_q;
+  assign md_o        = md_q;
+  assign ui_neg_o    = ui_neg_q;
+  assign uq_neg_o    = uq_neg_q;
+
+  // FREQUENCY ESTIMATE ACCUMULATION
+
+  typedef enum logic [1:0] {
+    EstIdle,
+    EstReal,
+    EstImag,
+    EstShift
+  } est_state_e;
+
+  est_state_e              est_state_q;
+  iq_t                     v_q;
+  logic       [  LagW-1:0] lag_q;
+  logic       [  LagW-1:0] lags_q;
+
+  logic       [IndexW-3:0] symbol;
+  logic       [IndexW-3:0] freq_offset;
+  logic       [IndexW-3:0] phase_offset;
+  logic                    on_symbol;
+  logic                    in_freq;
+  logic                    in_phase;
+  iq_t                     past;
+
+  assign symbol = w_index_i[IndexW-1:2];
+  assign freq_offset = symbol - (fast ? (IndexW - 2)'(66) : (IndexW - 2)'(38));
+  assign phase_offset = symbol - (fast ? (IndexW - 2)'(111) : (IndexW - 2)'(80));
+  assign on_symbol = w_valid_i && (w_index_i[1:0] == 2'b00);
+  assign in_freq = on_symbol && (freq_offset < (IndexW - 2)'(Window));
+  assign in_phase = on_symbol && (phase_offset < (IndexW - 2)'(PhaseSymbols));
+  assign past = recent_i[lag_q[LagW-2:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      est_state_q <= EstIdle;
+      v_q         <= '0;
+      lag_q       <= '0;
+      lags_q      <= '0;
+    end else begin
+      case (est_state_q)
+        EstIdle: begin
+          if (in_freq) begin
+            v_q   <= w_i;
+            lag_q <= '0;
+            if (freq_offset == '0) begin
+              est_state_q <= EstShift;
+            end else begin
+              lags_q <= (freq_offset >= (IndexW - 2)'(Lags)) ? LagW'(Lags) : LagW'(freq_offset);
+              est_state_q <= EstReal;
+            end
+          end
+        end
+        EstReal: begin
+          est_state_q <= EstImag;
+        end
+        EstImag: begin
+          lag_q <= lag_q + 1'b1;
+          if (lag_q + 1'b1 == lags_q) begin
+            est_state_q <= EstShift;
+          end else begin
+            est_state_q <= EstReal;
+          end
+        end
+        default: begin
+          est_state_q <= EstIdle;
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    r_we_o = 1'b0;
+    r_re_o = r_re_i;
+    r_im_o = r_im_i;
+    if (est_state_q == EstReal) begin
+      r_we_o = 1'b1;
+      r_re_o = r_re_i + AccW'(mul0_p_i) + AccW'(mul1_p_i);
+    end else if (est_state_q == EstImag) begin
+      r_we_o = 1'b1;
+      r_im_o = r_im_i + AccW'(mul0_p_i) - AccW'(mul1_p_i);
+    end
+  end
+
+  assign recent_we_o = (est_state_q == EstShift);
+  assign recent_o[0] = v_q;
+  for (genvar lag = 1; lag < Lags; lag++) begin : g_recent
+    assign recent_o[lag] = recent_i[lag-1];
+  end
+
+  assign est_busy_o = (est_state_q != EstIdle);
+
+  // Phase sum
+  assign p_we_o = in_phase;
+  assign p_re_o = p_re_i + SumW'(w_i.i);
+  assign p_im_o = p_im_i + SumW'(w_i.q);
+
+  // ESTIMATES AT THE JOB END
+
+  typedef enum logic [2:0] {
+    FinIdle,
+    FinFreqAngle,
+    FinFreqScale,
+    FinPhaseAngle,
+    FinPhaseDivide,
+    FinDone
+  } fin_state_e;
+
+  fin_state_e                    fin_state_q;
+  logic                          cordic_start;
+  logic signed [  CordicInW-1:0] cordic_x;
+  logic signed [  CordicInW-1:0] cordic_y;
+  logic                          cordic_busy;
+  logic                          cordic_done;
+  logic        [     AngleW-1:0] angle;
+  logic signed [CordicWorkW-1:0] magnitude;
+  logic                          divide_start;
+  logic                          divide_done;
+  logic                          divide_busy;
+  logic        [      GainW-1:0] quotient;
+  logic        [CordicWorkW-1:0] divisor;
+  logic        [     PhaseW-1:0] delta_q;
+  logic        [      GainW-1:0] gain_q;
+  logic        [     PhaseW-1:0] theta_start_q;
+  logic                          freq_we_q;
+  logic                          loop_start_q;
+  logic                          finish_done_q;
+
+  // R scaled into 23 bits
+  logic        [            6:0] width_re;
+  logic        [            6:0] width_im;
+  logic        [            6:0] width_max;
+  logic        [            6:0] shift;
+  logic signed [       AccW-1:0] scaled_re;
+  logic signed [       AccW-1:0] scaled_im;
+
+  assign width_re = signed_width(r_re_i);
+  assign width_im = signed_width(r_im_i);
+  assign width_max = (width_re > width_im) ? width_re : width_im;
+  assign shift = (width_max > 7'(FitW)) ? width_max - 7'(FitW) : '0;
+  assign scaled_re = r_re_i >>> shift;
+  assign scaled_im = r_im_i >>> shift;
+
+  always_comb begin
+    cordic_start = 1'b0;
+    cordic_x     = CordicInW'(scaled_re);
+    cordic_y     = CordicInW'(scaled_im);
+    if (fin_state_q == FinIdle && finish_start_i) begin
+      if (freq_end_i) begin
+        cordic_start = 1'b1;
+      end else if (phase_end_i) begin
+        cordic_start = 1'b1;
+        cordic_x     = CordicInW'(p_re_i);
+        cordic_y     = CordicInW'(p_im_i);
+      end
+    end
+  end
+
+  cbd_cordic #(
+      .InW       (CordicInW),
+      .WorkW     (CordicWorkW),
+      .AngleW    (AngleW),
+      .Iterations(16)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(cordic_start),
+      .x_i    (cordic_x),
+      .y_i    (cordic_y),
+      .busy_o (cordic_busy),
+      .done_o (cordic_done),
+      .angle_o(angle),
+      .mag_o  (magnitude)
+  );
+
+  // Correction rnd(a * K, 8), with a * 3855 taken as the exact half of a * 7710
+  logic signed [AngleW+13:0] scaled_angle;
+  logic signed [AngleW+13:0] correction;
+
+  assign scaled_angle = (AngleW + 14)'($signed(angle)) * (AngleW + 14)'(ScaleK);
+  assign correction = ((fast ? scaled_angle : (scaled_angle >>> 1)) + (AngleW + 14)'(128)) >>> 8;
+
+  // The divider takes its operands with the start, in the cycle the CORDIC result appears
+  assign divide_start = (fin_state_q == FinPhaseAngle) && cordic_done;
+  assign divisor = (magnitude > CordicWorkW'(1)) ? magnitude : CordicWorkW'(1);
+
+  // The quotient saturates at 2^24 - 1 in the divider
+  cbd_divider #(
+      .DividendW(32),
+      .DivisorW (CordicWorkW),
+      .QuotientW(GainW)
+  ) u_divider (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (divide_start),
+      .dividend_i(GainNumerator),
+      .divisor_i (divisor),
+      .busy_o    (divide_busy),
+      .done_o    (divide_done),
+      .quotient_o(quotient)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fin_state_q   <= FinIdle;
+      delta_q       <= '0;
+      gain_q        <= '0;
+      theta_start_q <= '0;
+      freq_we_q     <= 1'b0;
+      loop_start_q  <= 1'b0;
+      finish_done_q <= 1'b0;
+    end else begin
+      freq_we_q     <= 1'b0;
+      loop_start_q  <= 1'b0;
+      finish_done_q <= 1'b0;
+      case (fin_state_q)
+        FinIdle: begin
+          if (finish_start_i) begin
+            if (freq_end_i) begin
+              fin_state_q <= FinFreqAngle;
+            end else if (phase_end_i) begin
+              fin_state_q <= FinPhaseAngle;
+            end else begin
+              fin_state_q <= FinDone;
+            end
+          end
+        end
+        FinFreqAngle: begin
+          if (cordic_done) begin
+            fin_state_q <= FinFreqScale;
+          end
+        end
+        FinFreqScale: begin
+          delta_q     <= PhaseW'(correction);
+          freq_we_q   <= 1'b1;
+          fin_state_q <= FinDone;
+        end
+        FinPhaseAngle: begin
+          if (cordic_done) begin
+            theta_start_q <= {angle, 12'd0} - (quadrature ? 32'h2000_0000 : '0);
+            fin_state_q   <= FinPhaseDivide;
+          end
+        end
+        FinPhaseDivide: begin
+          if (divide_done) begin
+            gain_q       <= quotient;
+            loop_start_q <= 1'b1;
+            fin_state_q  <= FinDone;
+          end
+        end
+        default: begin
+          finish_done_q <= 1'b1;
+          fin_state_q   <= FinIdle;
+        end
+      endcase
+    end
+  end
+
+  assign finish_done_o = finish_done_q;
+  assign freq_we_o     = freq_we_q;
+  assign freq_delta_o  = delta_q;
+  assign loop_start_o  = loop_start_q;
+  assign gain_o        = gain_q;
+
+  // Theta follows the last step, or the start phase at the loop start
+  assign theta_o       = loop_start_q ? theta_start_q : theta_q;
+  assign nu_o          = loop_start_q ? '0 : nu_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{theta_mid[PhaseW-11:0], scaled_re[AccW-1:CordicInW],
+                         scaled_im[AccW-1:CordicInW], correction[AngleW+13:PhaseW]};
+
+  // MULTIPLIER REQUESTS
+
+  always_comb begin
+    mul_req_o = 1'b0;
+    mul0_a_o  = MulAW'(on_i.i);
+    mul0_b_o  = MulBW'(cos_on_q);
+    mul1_a_o  = MulAW'(on_i.q);
+    mul1_b_o  = MulBW'(sin_on_q);
+    case (step_state_q)
+      StepOnI: begin
+        mul_req_o = 1'b1;
+      end
+      StepOnQ: begin
+        mul_req_o = 1'b1;
+        mul0_a_o  = MulAW'(on_i.q);
+        mul0_b_o  = MulBW'(cos_on_q);
+        mul1_a_o  = MulAW'(on_i.i);
+        mul1_b_o  = MulBW'(sin_on_q);
+      end
+      StepMidI: begin
+        mul_req_o = 1'b1;
+        mul0_a_o  = MulAW'(mid_i.i);
+        mul0_b_o  = MulBW'(cos_mid_q);
+        mul1_a_o  = MulAW'(mid_i.q);
+        mul1_b_o  = MulBW'(sin_mid_q);
+      end
+      StepMidQ: begin
+        mul_req_o = 1'b1;
+        mul0_a_o  = MulAW'(mid_i.q);
+        mul0_b_o  = MulBW'(cos_mid_q);
+        mul1_a_o  = MulAW'(mid_i.i);
+        mul1_b_o  = MulBW'(sin_mid_q);
+      end
+      StepLoop: begin
+        mul_req_o = 1'b1;
+        mul0_a_o  = MulAW'(ec_q);
+        mul0_b_o  = MulBW'(gains_i.ki);
+        mul1_a_o  = MulAW'(ec_q);
+        mul1_b_o  = MulBW'(gains_i.kp);
+      end
+      default: begin
+        if (est_state_q == EstReal) begin
+          mul_req_o = 1'b1;
+          mul0_a_o  = MulAW'(v_q.i);
+          mul0_b_o  = MulBW'(past.i);
+          mul1_a_o  = MulAW'(v_q.q);
+          mul1_b_o  = MulBW'(past.q);
+        end else if (est_state_q == EstImag) begin
+          mul_req_o = 1'b1;
+          mul0_a_o  = MulAW'(v_q.q);
+          mul0_b_o  = MulBW'(past.i);
+          mul1_a_o  = MulAW'(v_q.i);
+          mul1_b_o  = MulBW'(past.q);
+        end
+      end
+    endcase
+  end
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  step_start_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   step_start_i |-> step_state_q == StepIdle && est_state_q == EstIdle)
+  else $error("cbd_carrier: step started while busy");
+
+  finish_start_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   finish_start_i |-> fin_state_q == FinIdle && est_state_q == EstIdle)
+  else $error("cbd_carrier: estimate finish started while busy");
+
+  estimate_not_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   est_state_q != EstIdle |-> step_state_q == StepIdle)
+  else $error("cbd_carrier: estimate accumulation overlaps a step");
+
+  one_estimate_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   finish_start_i |-> !(freq_end_i && phase_end_i))
+  else $error("cbd_carrier: both estimates end in one job");
+
+  no_sample_while_busy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_freq |-> est_state_q == EstIdle)
+  else $error("cbd_carrier: frequency symbol arrived while the previous one is accumulating");
+
+  divider_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start |-> !divide_busy)
+  else $error("cbd_carrier: divider started while busy");
+
+  cordic_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_start |-> !cordic_busy)
+  else $error("cbd_carrier: CORDIC started while busy");
+`endif
+
+endmodule

@@ -1,0 +1,407 @@
+// Farrow interpolation, normalization, zero-crossing timing detector and timing loop update.
+
+module cbd_timing #(
+    parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
+    parameter type iq_t = cbd_pkg::iq_t,
+    parameter type gains_t = cbd_pkg::gains_t,
+    parameter int unsigned MulAW = 22,
+    parameter int unsigned MulBW = 25,
+    parameter int unsigned KeptSamples = 8,  // MF samples carried from one job to the next
+    localparam int unsigned MulPW = MulAW + MulBW,
+    localparam int unsigned IndexW = 16,
+    localparam int unsigned MfW = cbd_pkg::MfW
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,  // also disables the assertions
+    // verilator lint_on SYNCASYNCNET
+    // Job
+    input logic job_start_i,
+    input logic [IndexW-1:0] j_first_i,
+    input cbd_pkg::rate_e rate_i,
+    input cbd_pkg::mode_e mode_i,
+    input iq_t kept_i[KeptSamples],  // oldest first
+    output iq_t kept_o[KeptSamples],
+    // MF samples of the job, in order
+    input logic w_valid_i,
+    input iq_t w_i,
+    // Loop state
+    input logic [31:0] tau_i,
+    input logic signed [23:0] iota_i,
+    input logic [cbd_pkg::GainW-1:0] gain_i,
+    input gains_t gains_i,
+    // Interpolation of a step
+    input logic interp_start_i,
+    output logic interp_done_o,
+    output iq_t on_o,  // normalized on-time value
+    output iq_t mid_o,  // normalized midpoint value
+    // Detector and loop update of a step
+    input logic update_start_i,
+    input logic et_zero_i,  // et is zero in this step
+    input logic signed [MfW-1:0] mdi_i,
+    input logic signed [MfW-1:0] q_term_i,  // mdq for QPSK, the previous dq for OQPSK
+    input logic ui_prev_neg_i,
+    input logic ui_neg_i,
+    input logic uq_prev_neg_i,
+    input logic uq_neg_i,
+    output logic update_done_o,
+    output logic [31:0] tau_o,
+    output logic signed [23:0] iota_o,
+    // Shared multipliers
+    output logic mul_req_o,
+    output logic signed [MulAW-1:0] mul0_a_o,
+    output logic signed [MulBW-1:0] mul0_b_o,
+    output logic signed [MulAW-1:0] mul1_a_o,
+    output logic signed [MulBW-1:0] mul1_b_o,
+    input logic signed [MulPW-1:0] mul0_p_i,
+    input logic signed [MulPW-1:0] mul1_p_i
+);
+
+  localparam int unsigned JobOutputs = cbd_pkg::JobSamples / 4;
+  localparam int unsigned SlotW = $clog2(JobOutputs + 1);
+  localparam int unsigned Taps = 6;  // w[n-3] to w[n+2]
+  localparam int unsigned Stages = 5;  // three Horner steps, the 1/6 scaling and the gain
+  localparam int unsigned StageW = $clog2(2 * Stages);
+  localparam int unsigned ThirdQ16 = 10923;
+  localparam int unsigned IotaW = 24;
+  localparam int unsigned EtW = 16;
+
+  // HELPERS
+
+  function automatic logic signed [MfW-1:0] round16_sat(logic signed [MulPW-1:0] value);
+    logic signed [MulPW-1:0] rounded;
+    rounded = (value + (MulPW'(1) <<< 15)) >>> 16;
+    if (rounded > MulPW'(2 ** (MfW - 1) - 1)) begin
+      return MfW'(2 ** (MfW - 1) - 1);
+    end else if (rounded < -MulPW'(2 ** (MfW - 1))) begin
+      return MfW'(-(2 ** (MfW - 1)));
+    end
+    return rounded[MfW-1:0];
+  endfunction
+
+  // JOB SAMPLES
+
+  iq_t               job_q     [JobOutputs];
+  logic [ SlotW-1:0] written_q;
+  logic [IndexW-1:0] j_first_q;
+  logic              fast_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      j_first_q <= '0;
+      fast_q    <= 1'b0;
+    end else if (job_start_i) begin
+      written_q <= '0;
+      j_first_q <= j_first_i;
+      fast_q    <= (rate_i == cbd_pkg::Rate4800);
+    end else if (w_valid_i) begin
+      written_q <= written_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_valid_i && !job_start_i) begin
+      job_q[written_q[SlotW-2:0]] <= w_i;
+    end
+  end
+
+  // Newest samples of the job stay for the next one
+  for (genvar slot = 0; slot < KeptSamples; slot++) begin : g_kept
+    assign kept_o[slot] = fast_q ? job_q[JobOutputs-KeptSamples+slot] : job_q[slot];
+  end
+
+  // Samples outside the kept samples and this job's read as zero
+  function automatic iq_t sample_at(logic [IndexW-1:0] index);
+    logic [IndexW-1:0] offset;
+    offset = index - (j_first_q - IndexW'(KeptSamples));
+    if (offset < IndexW'(KeptSamples)) begin
+      return kept_i[offset[$clog2(KeptSamples)-1:0]];
+    end else if (offset < IndexW'(KeptSamples) + IndexW'(written_q)) begin
+      return job_q[offset[$clog2(JobOutputs)-1:0]-$clog2(JobOutputs)'(KeptSamples)];
+    end
+    return '0;
+  endfunction
+
+  // INTERPOLATION
+
+  typedef enum logic {
+    InterpIdle,
+    InterpMultiply
+  } interp_state_e;
+
+  interp_state_e              interp_state_q;
+  logic          [StageW-1:0] stage_q;
+  iq_t                        tap_q          [Taps];  // w[n-3] to w[n+2]
+  logic signed   [ MulAW-1:0] t_i_q;
+  logic signed   [ MulAW-1:0] t_q_q;
+  iq_t                        on_q;
+  iq_t                        mid_q;
+  logic                       interp_done_q;
+
+  logic          [IndexW-1:0] base;
+  logic          [      15:0] mu;
+
+  assign base = tau_i[31:16];
+  assign mu   = tau_i[15:0];
+
+  // Farrow terms of one component from x[n-1] to x[n+2]
+  typedef struct packed {
+    logic signed [MulAW-1:0] c3;
+    logic signed [MulAW-1:0] c2;
+    logic signed [MulAW-1:0] c1;
+    logic signed [MulAW-1:0] x6;
+  } farrow_t;
+
+  function automatic farrow_t farrow_terms(logic signed [MfW-1:0] xm1, logic signed [MfW-1:0] x0,
+                                           logic signed [MfW-1:0] xp1, logic signed [MfW-1:0] xp2);
+    farrow_t                 terms;
+    logic signed [MulAW-1:0] am1;
+    logic signed [MulAW-1:0] a0;
+    logic signed [MulAW-1:0] ap1;
+    logic signed [MulAW-1:0] ap2;
+    am1      = MulAW'(xm1);
+    a0       = MulAW'(x0);
+    ap1      = MulAW'(xp1);
+    ap2      = MulAW'(xp2);
+    terms.c3 = -am1 + 3 * a0 - 3 * ap1 + ap2;
+    terms.c2 = 3 * am1 - 6 * a0 + 3 * ap1;
+    terms.c1 = -2 * am1 - 3 * a0 + 6 * ap1 - ap2;
+    terms.x6 = 6 * a0;
+    return terms;
+  endfunction
+
+  logic                    second;  // midpoint pass
+  logic        [      2:0] sub;
+  farrow_t                 terms_i;
+  farrow_t                 terms_q;
+  logic signed [MulAW-1:0] op_i;
+  logic signed [MulAW-1:0] op_q;
+  logic signed [MulBW-1:0] op_b;
+
+  assign second = (stage_q >= StageW'(Stages));
+  assign sub = second ? 3'(stage_q - StageW'(Stages)) : 3'(stage_q);
+
+  always_comb begin
+    if (second) begin
+      terms_i = farrow_terms(tap_q[0].i, tap_q[1].i, tap_q[2].i, tap_q[3].i);
+      terms_q = farrow_terms(tap_q[0].q, tap_q[1].q, tap_q[2].q, tap_q[3].q);
+    end else begin
+      terms_i = farrow_terms(tap_q[2].i, tap_q[3].i, tap_q[4].i, tap_q[5].i);
+      terms_q = farrow_terms(tap_q[2].q, tap_q[3].q, tap_q[4].q, tap_q[5].q);
+    end
+
+    case (sub)
+      3'd0: begin
+        op_i = terms_i.c3;
+        op_q = terms_q.c3;
+        op_b = MulBW'(mu);
+      end
+      3'd1: begin
+        op_i = t_i_q + terms_i.c2;
+        op_q = t_q_q + terms_q.c2;
+        op_b = MulBW'(mu);
+      end
+      3'd2: begin
+        op_i = t_i_q + terms_i.c1;
+        op_q = t_q_q + terms_q.c1;
+        op_b = MulBW'(mu);
+      end
+      3'd3: begin
+        op_i = t_i_q + terms_i.x6;
+        op_q = t_q_q + terms_q.x6;
+        op_b = MulBW'(ThirdQ16);
+      end
+      default: begin
+        op_i = t_i_q;
+        op_q = t_q_q;
+        op_b = MulBW'(gain_i);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interp_state_q <= InterpIdle;
+      stage_q        <= '0;
+      t_i_q          <= '0;
+      t_q_q          <= '0;
+      on_q           <= '0;
+      mid_q          <= '0;
+      interp_done_q  <= 1'b0;
+    end else begin
+      interp_done_q <= 1'b0;
+      case (interp_state_q)
+        InterpIdle: begin
+          if (interp_start_i) begin
+            interp_state_q <= InterpMultiply;
+            stage_q        <= '0;
+          end
+        end
+        default: begin
+          stage_q <= stage_q + 1'b1;
+          case (sub)
+            3'd0, 3'd1, 3'd2: begin
+              t_i_q <= MulAW'(mul0_p_i >>> 16);
+              t_q_q <= MulAW'(mul1_p_i >>> 16);
+            end
+            3'd3: begin
+              t_i_q <= MulAW'(round16_sat(mul0_p_i));
+              t_q_q <= MulAW'(round16_sat(mul1_p_i));
+            end
+            default: begin
+              if (second) begin
+                mid_q.i <= round16_sat(mul0_p_i);
+                mid_q.q <= round16_sat(mul1_p_i);
+              end else begin
+                on_q.i <= round16_sat(mul0_p_i);
+                on_q.q <= round16_sat(mul1_p_i);
+              end
+            end
+          endcase
+          if (stage_q == StageW'(2 * Stages - 1)) begin
+            interp_state_q <= InterpIdle;
+            interp_done_q  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // The window is read once per step, tau and the samples do not move during it
+  always_ff @(posedge clk_i) begin
+    if (interp_state_q == InterpIdle && interp_start_i) begin
+      for (int tap = 0; tap < Taps; tap++) begin
+        tap_q[tap] <= sample_at(base + IndexW'(tap) - IndexW'(3));
+      end
+    end
+  end
+
+  assign interp_done_o = interp_done_q;
+  assign on_o          = on_q;
+  assign mid_o         = mid_q;
+
+  // TIMING DETECTOR AND LOOP
+
+  logic                    update_busy_q;
+  logic signed [  EtW-1:0] et_q;
+  logic                    update_done_q;
+  logic        [     31:0] tau_q;
+  logic signed [IotaW-1:0] iota_q;
+
+  logic signed [  EtW+1:0] et_sum;
+  logic signed [  EtW+1:0] term_i;
+  logic signed [  EtW+1:0] term_q;
+  logic                    quadrature;
+
+  // t(a, b) = (a - b) / 2 picks +x, -x or nothing
+  function automatic logic signed [EtW+1:0] zero_crossing(logic signed [MfW-1:0] value,
+                                                          logic prev_neg, logic cur_neg);
+    if (prev_neg == cur_neg) begin
+      return '0;
+    end
+    return cur_neg ? (EtW + 2)'(value) : -(EtW + 2)'(value);
+  endfunction
+
+  assign quadrature = Cfg.enable_qpsk && (mode_i == cbd_pkg::ModeQpsk ||
+                                          mode_i == cbd_pkg::ModeOqpsk);
+  assign term_i = zero_crossing(mdi_i, ui_prev_neg_i, ui_neg_i);
+  assign term_q = quadrature ? zero_crossing(q_term_i, uq_prev_neg_i, uq_neg_i) : '0;
+  assign et_sum = et_zero_i ? '0 : term_i + term_q;
+
+  logic signed [MulPW-1:0] integral_step;
+  logic signed [MulPW-1:0] proportional_step;
+  logic signed [  IotaW:0] iota_sum;
+  logic signed [IotaW-1:0] iota_next;
+
+  assign integral_step = mul0_p_i >>> 12;  // et * Kit, 32 bits before the shift
+  assign proportional_step = mul1_p_i >>> 8;
+  assign iota_sum = (IotaW + 1)'(iota_i) + (IotaW + 1)'(integral_step);
+  always_comb begin
+    if (iota_sum > (IotaW + 1)'(2 ** (IotaW - 1) - 1)) begin
+      iota_next = IotaW'(2 ** (IotaW - 1) - 1);
+    end else if (iota_sum < -(IotaW + 1)'(2 ** (IotaW - 1))) begin
+      iota_next = IotaW'(-(2 ** (IotaW - 1)));
+    end else begin
+      iota_next = iota_sum[IotaW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_busy_q <= 1'b0;
+      et_q          <= '0;
+      update_done_q <= 1'b0;
+      tau_q         <= '0;
+      iota_q        <= '0;
+    end else begin
+      update_done_q <= 1'b0;
+      if (update_start_i) begin
+        update_busy_q <= 1'b1;
+        if (et_sum > (EtW + 2)'(2 ** (EtW - 1) - 1)) begin
+          et_q <= EtW'(2 ** (EtW - 1) - 1);
+        end else if (et_sum < -(EtW + 2)'(2 ** (EtW - 1))) begin
+          et_q <= EtW'(-(2 ** (EtW - 1)));
+        end else begin
+          et_q <= et_sum[EtW-1:0];
+        end
+      end else if (update_busy_q) begin
+        update_busy_q <= 1'b0;
+        update_done_q <= 1'b1;
+        iota_q        <= iota_next;
+        tau_q         <= tau_i + 32'h0004_0000 + 32'(proportional_step) + 32'(iota_next);
+      end
+    end
+  end
+
+  assign update_done_o = update_done_q;
+  assign tau_o         = tau_q;
+  assign iota_o        = iota_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{integral_step[MulPW-1:IotaW+1], proportional_step[MulPW-1:32]};
+
+  // MULTIPLIER REQUESTS
+
+  always_comb begin
+    mul_req_o = 1'b0;
+    mul0_a_o  = op_i;
+    mul0_b_o  = op_b;
+    mul1_a_o  = op_q;
+    mul1_b_o  = op_b;
+    if (interp_state_q == InterpMultiply) begin
+      mul_req_o = 1'b1;
+    end else if (update_busy_q) begin
+      mul_req_o = 1'b1;
+      mul0_a_o  = MulAW'(et_q);
+      mul0_b_o  = MulBW'(gains_i.ki);
+      mul1_a_o  = MulAW'(et_q);
+      mul1_b_o  = MulBW'(gains_i.kp);
+    end
+  end
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  interp_start_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   interp_start_i |-> interp_state_q == InterpIdle && !update_busy_q)
+  else $error("cbd_timing: interpolation started while busy");
+
+  update_start_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   update_start_i |-> interp_state_q == InterpIdle && !update_busy_q)
+  else $error("cbd_timing: loop update started while busy");
+
+  job_samples_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_valid_i |-> written_q < SlotW'(JobOutputs))
+  else $error("cbd_timing: more MF samples than a job holds");
+
+  window_in_job_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   interp_start_i |-> base + IndexW'(2) < j_first_q + IndexW'(written_q))
+  else $error("cbd_timing: step started before w[n+2] exists");
+`endif
+
+endmodule
