@@ -323,25 +323,25 @@ The switch to the tracking gains applies from the first step of the job after th
 Symbols out
 ~~~~~~~~~~~
 
-Step k gives symbol L0 + k as ``(di, 0)`` for BPSK and ``(di, dq)`` for QPSK. For OQPSK step k (from 1 on) gives symbol L0 + k - 1 as ``(di(k-1), mdq(k))``. Symbols go to frame sync with their index and the tau the step started from. Each job ends with a job-end beat that carries the DDS word in use, including a correction found in that same job. The frequency update to the front is sent in the estimate job, before its job-end beat.
+Step k gives symbol L0 + k as ``(di, dq)`` for BPSK and QPSK. For BPSK frame sync uses only di for the soft values, the UW and the pilots, and dq enters only the Es/N0 estimate. For OQPSK step k (from 1 on) gives symbol L0 + k - 1 as ``(di(k-1), mdq(k))``. Symbols go to frame sync with their index and the tau the step started from. Each job ends with a job-end beat that carries the DDS word in use, including a correction found in that same job. The frequency update to the front is sent in the estimate job, before its job-end beat.
 
 Loop gains
 ~~~~~~~~~~
 
-Both loops are second-order PI loops. We size them with the loop-design equations of "New Architecture of π/3-BPSK Demodulator for Transionospheric Links" (IRJET vol. 10 no. 12, 2023), section 2.2: with ``theta_n = omega_n T`` and damping zeta = 0.707, ``Kp K = 4 zeta theta_n / (1 + 2 zeta theta_n + theta_n^2)`` and ``Ki K = 4 theta_n^2 / (1 + 2 zeta theta_n + theta_n^2)``, and the noise bandwidth ``Bn = omega_n (zeta + 1 / (4 zeta)) / 2``. The steady-state phase error variance of the linear loop is ``Bn T / (2 Es/N0)``, the figure the phase-variance run compares against.
+Both loops are second-order PI loops. We size them with the loop-design equations of "New Architecture of π/3-BPSK Demodulator for Transionospheric Links" (IRJET vol. 10 no. 12, 2023), section 2.2. With damping zeta = 0.707 and ``theta = Bn T / (zeta + 1 / (4 zeta))``, the loop constants are ``Kp K = 4 zeta theta / (1 + 2 zeta theta + theta^2)`` and ``Ki K = 4 theta^2 / (1 + 2 zeta theta + theta^2)``, where K is the detector gain and Bn the one-sided noise bandwidth. The natural frequency is ``omega_n T = 2 theta``. The steady-state phase error variance of the linear loop is ``Bn T / (Es/N0)``, the figure the phase-variance run compares against.
 
 - The carrier detector gain is 4096 per radian and one phase unit is 2^-32 turn, so the register values are ``Kp_reg = Kp * 2^32 / (2 pi 4096 16)`` and ``Ki_reg = Ki * 2^32 / (2 pi 4096)``.
-- Acquisition uses ``Bn T = 0.03`` at both rates. The frequency error left by the data-aided estimate is about 7 Hz rms at 4,800 baud and Eb/N0 of 6 dB (within 2 times of the bound), and the loop pulls in 3 standard deviations, ``2 pi 22 Hz T = 0.029`` rad per symbol, below ``2 zeta theta_n = 0.08``.
+- Acquisition uses ``Bn T = 0.03`` at both rates. The frequency error left by the data-aided estimate is about 7 Hz rms at 4,800 baud and Eb/N0 of 6 dB (within 2 times of the bound), and the loop pulls in 3 standard deviations, ``2 pi 22 Hz T = 0.029`` rad per symbol, below ``2 zeta omega_n T = 0.080``.
 - Tracking uses ``Bn T = 0.01`` at 4,800 baud and 0.02 at 2,400, so omega_n is 90.5 rad/s at both rates and a 100 Hz/s ramp leaves a steady phase error of ``2 pi 100 / omega_n^2 = 0.077`` rad (4.4 degrees).
 - The timing loop uses ``Bn T = 0.02`` with the detector gain of the alternating preamble, about 3217 per sample of timing error, so ``Kpt = Kp * 2^24 / 3217`` and ``Kit = Ki * 2^28 / 3217``. On random data the gain is about half, and so is the bandwidth.
 
 =================  ========  ========  =================
 Loop               Bn T      Kp reg    Ki reg
 =================  ========  ========  =================
-carrier acq.       0.03      1541      1972
-carrier trk. 4800  0.01      542       231
-carrier trk. 2400  0.02      1055      900
-timing             0.02      527       450
+carrier acq.       0.03      802       513
+carrier trk. 4800  0.01      274       59
+carrier trk. 2400  0.02      542       231
+timing             0.02      271       116
 =================  ========  ========  =================
 
 Frame sync
@@ -350,7 +350,7 @@ Frame sync
 Soft values
 ~~~~~~~~~~~
 
-Each component becomes ``s = min(max(rnd(d, 10), -7), 7)``, so the nominal amplitude 4096 gives 4 and a QPSK component gives 3. The rotation ``rot(r)`` of a pair (I, Q) is (I, Q), (Q, -I), (-I, -Q) and (-Q, I) for r = 0 to 3. ``proj`` is I for BPSK and I + Q for QPSK and OQPSK. Pattern bit b maps to ``u = 1 - 2 b``, with the first symbol sent being bit 31 of ``UW`` and bit 15 of ``PILOT``.
+Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no zero level, so s stands for s + 1/2. The nominal amplitude 4096 gives 4 (or -4) and a QPSK component gives 2 (or -3). The rotation ``rot(r)`` of a pair (I, Q) is (I, Q), (Q, -I), (-I, -Q) and (-Q, I) for r = 0 to 3. ``proj`` is I for BPSK and I + Q for QPSK and OQPSK. Pattern bit b maps to ``u = 1 - 2 b``, with the first symbol sent being bit 31 of ``UW`` and bit 15 of ``PILOT``.
 
 UW search
 ~~~~~~~~~
@@ -371,7 +371,7 @@ Payload and pilots
 
 After the UW every symbol is a data symbol, except that after every 256 data symbols (when more are due) the next 16 are a pilot block. Data symbols are written to the record rotated by R, one soft value for BPSK and two for QPSK and OQPSK.
 
-At the end of a pilot block ``c(r)`` is taken over its 16 soft pairs (already rotated by R) with the pilot pattern. If the largest c is below the loss threshold (scaled as T for QPSK and OQPSK), the burst ends as LOST with the data symbols so far. Otherwise, if the best r is not 0 and its c reaches the pilot threshold, R becomes ``(R + r) mod 4`` and the slip counter increments. The burst ends as OK when the payload length is reached.
+At the end of a pilot block ``c(r)`` is taken over its 16 soft pairs (already rotated by R) with the pilot pattern. Both pilot thresholds are scaled for QPSK and OQPSK as T is (``thr + (thr >> 1)``). If the largest c is below the loss threshold, the burst ends as LOST with the data symbols so far. Otherwise, if the best r is not 0 and its c reaches the pilot threshold, R becomes ``(R + r) mod 4`` and the slip counter increments. The burst ends as OK when the payload length is reached.
 
 Record unit
 -----------

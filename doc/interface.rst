@@ -86,7 +86,7 @@ Word          Bits      Field
 1             [12:0]    data symbols in the record, 0 to 2,048
 1             [15:13]   zero
 1             [23:16]   pilot slips, saturating at 255
-1             [25:24]   rotation fixed at UW lock (multiples of 90 degrees)
+1             [25:24]   rotation R fixed at UW lock, before any pilot slip (multiples of 90 degrees)
 1             [31:26]   zero
 2             [31:0]    timestamp, bits 31:0
 3             [31:0]    timestamp, bits 63:32
@@ -101,7 +101,7 @@ Word          Bits      Field
 
 The timestamp is the sample count, with fraction, at which the centre of the first unique-word symbol passed the input. It is zero when the record has no UW lock. The frequency is the DDS word in use at the end of the burst, that is the scanner's coarse estimate plus the data-aided correction. Es/N0 is zero without UW lock and in builds without the estimator. Catch-up samples is the number of samples written between the allocation of the context and the first moment its backlog fell below one job. It depends on the cycle timing of the whole block, so a testbench checks it against a bound, not against a model value.
 
-Soft values are 4-bit two's complement in the range -7 to +7. BPSK gives one value per data symbol. QPSK and OQPSK give two per data symbol, I first. Values are packed in order and the last word is padded with zero nibbles. Pilot symbols are not sent. A positive value stands for bit 0 (symbol +1) and a negative value for bit 1, after the rotation fixed at UW lock. A record with status NO_UW, or OVERRUN before UW lock, holds no soft values.
+Soft values are 4-bit two's complement. The quantizer has no zero level: a value v stands for v + 1/2 in steps of a quarter of the nominal amplitude, so the range is -8 to +7 and the sign bit is the hard decision. BPSK gives one value per data symbol. QPSK and OQPSK give two per data symbol, I first. Values are packed in order and the last word is padded with zero nibbles. Pilot symbols are not sent. A value of 0 or more stands for bit 0 (symbol +1) and a negative value for bit 1, after the rotation of the burst. A record with status NO_UW, or OVERRUN before UW lock, holds no soft values.
 
 Records leave whole and one at a time. Their order is the order in which the bursts finished, which is free with respect to their detection order and their contexts. A testbench matches records by timestamp and frequency.
 
@@ -127,14 +127,14 @@ Address       Name                Access  Reset         Fields
 0x02C         ``GUARD``           RW      256           [12:0] lookback guard, samples
 0x030         ``UW``              RW      0x1ACF_FC1D   unique word, bit 31 sent first
 0x034         ``PILOT``           RW      0x396C        [15:0] pilot pattern, bit 15 sent first
-0x038         ``SYNC_THR``        RW      0x0018_3060   [7:0] UW threshold, [15:8] pilot threshold, [23:16] loss threshold
+0x038         ``SYNC_THR``        RW      0x0018_3050   [7:0] UW threshold, [15:8] pilot threshold, [23:16] loss threshold
 0x03C         ``UW_LIMIT``        RW      288           [11:0] UW search limit, symbols from the context start
-0x040         ``CAR_ACQ_4800``    RW      0x07B4_0605   [15:0] Kp, [31:16] Ki, carrier loop in acquisition
-0x044         ``CAR_TRK_4800``    RW      0x00E7_021E   carrier loop in tracking, same fields
-0x048         ``TIM_4800``        RW      0x01C2_020F   timing loop, same fields
-0x04C         ``CAR_ACQ_2400``    RW      0x07B4_0605   as for 4,800 baud
-0x050         ``CAR_TRK_2400``    RW      0x0384_041F   as for 4,800 baud
-0x054         ``TIM_2400``        RW      0x01C2_020F   as for 4,800 baud
+0x040         ``CAR_ACQ_4800``    RW      0x0201_0322   [15:0] Kp, [31:16] Ki, carrier loop in acquisition
+0x044         ``CAR_TRK_4800``    RW      0x003B_0112   carrier loop in tracking, same fields
+0x048         ``TIM_4800``        RW      0x0074_010F   timing loop, same fields
+0x04C         ``CAR_ACQ_2400``    RW      0x0201_0322   as for 4,800 baud
+0x050         ``CAR_TRK_2400``    RW      0x00E7_021E   as for 4,800 baud
+0x054         ``TIM_2400``        RW      0x0074_010F   as for 4,800 baud
 0x080 + 16n   ``SEG_LOW[n]``      RW      0             [15:0] low edge, two's complement, 1/256 bin (shadow)
 0x084 + 16n   ``SEG_HIGH[n]``     RW      0             [15:0] high edge (shadow)
 0x088 + 16n   ``SEG_CFG[n]``      RW      0x0800_0000   [0] enable, [2:1] mode, [3] rate (1 for 4,800), [27:16] payload length (shadow)
