@@ -1,0 +1,625 @@
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cbd_channel.h"
+#include "cbd_model_demod.h"
+
+#define PI 3.14159265358979323846
+#define FS 76800.0
+#define TONE_HZ (300.0 / 256.0)
+#define WORD_HZ (FS / 4294967296.0)
+#define JOB 64
+#define MAX_SYMBOLS 4096
+#define MAX_JOBS 4096
+
+/* Noise rms of the curve runs and of the high-SNR decode runs, LSB */
+#define CURVE_SIGMA 256.0
+#define DECODE_SIGMA 128.0
+
+enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
+static const char *const MODE_NAME[] = {"bpsk", "qpsk", "oqpsk"};
+
+/* RANDOM PARAMETERS */
+
+typedef struct rng {
+  uint64_t state;
+} rng;
+
+static uint64_t rng_next(rng *r) {
+  uint64_t z = (r->state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static double uniform(rng *r, double low, double high) {
+  return low + (high - low) * (double)(rng_next(r) >> 11) * 0x1p-53;
+}
+
+/* BURST RUN */
+
+typedef struct burst_spec {
+  char name[96];
+  int mode;
+  int baud;
+  double ebn0;
+  double sigma;
+  int payload;
+  int cfg_mode;    /* mode in the per-burst settings */
+  int enable_qpsk;
+  int enable_esn0;
+  int stop_data;   /* data symbol at which the carrier stops, -1 for none */
+  int step_data;   /* data symbol of a phase step, -1 for none */
+  double step_deg;
+  int phase_settle; /* symbols after the lock before the phase error is taken, 0 for none */
+  int uw_limit;
+  double coarse_error; /* scanner error of the coarse word, Hz; NAN for a random one within half a bin */
+  double timing_error; /* symbol timing against the loop start, symbols; NAN for a random one */
+} burst_spec;
+
+typedef struct burst_result {
+  int status;
+  int symbols;
+  int slips;
+  unsigned header[8];
+  int locked;
+  int lock_correct;
+  double bits;
+  double errors;    /* record errors, a zero soft value or a missing bit counts one half */
+  double hard_errors;
+  int hard_valid;
+  long bit_errors_exact; /* bits whose soft value is zero or of the wrong sign */
+  unsigned char bad[2048]; /* data symbols with such a bit, or missing */
+  double ts_error;  /* samples */
+  double amplitude; /* normalized carrier amplitude over 4096 */
+  double freq_hz;   /* estimate at the end of the correction */
+  double freq_true; /* true frequency at the centre of the estimate window */
+  double coarse_hz;
+  int has_correction;
+  double esn0_db;
+  double esn0_true;
+  double freq_word_error;
+  double phase_sum;
+  double phase_sumsq;
+  long phase_count;
+} burst_result;
+
+typedef struct symbol_obs {
+  int valid;
+  int i;
+  int q;
+  uint32_t tau;
+  uint32_t theta;
+} symbol_obs;
+
+static const int GAINS_4800[6] = {0x0605, 0x07B4, 0x021E, 0x00E7, 0x020F, 0x01C2};
+static const int GAINS_2400[6] = {0x0605, 0x07B4, 0x041F, 0x0384, 0x020F, 0x01C2};
+
+static void default_cfg(cbd_burst_cfg *cfg, const burst_spec *spec) {
+  const int *gains = spec->baud == 4800 ? GAINS_4800 : GAINS_2400;
+  memset(cfg, 0, sizeof *cfg);
+  cfg->mode = spec->cfg_mode;
+  cfg->rate = spec->baud == 4800;
+  cfg->segment = 2;
+  cfg->payload_len = spec->payload;
+  cfg->uw = CBD_CHAN_UW_DEFAULT;
+  cfg->pilot = CBD_CHAN_PILOT_DEFAULT;
+  cfg->uw_thr = 0x60;
+  cfg->pilot_thr = 0x30;
+  cfg->loss_thr = 0x18;
+  cfg->uw_limit = spec->uw_limit ? spec->uw_limit : 288;
+  cfg->car_acq_kp = gains[0];
+  cfg->car_acq_ki = gains[1];
+  cfg->car_trk_kp = gains[2];
+  cfg->car_trk_ki = gains[3];
+  cfg->tim_kp = gains[4];
+  cfg->tim_ki = gains[5];
+  cfg->enable_qpsk = spec->enable_qpsk;
+  cfg->enable_esn0 = spec->enable_esn0;
+}
+
+static int nibble(int value) {
+  return (value & 8) ? (value & 0xF) - 16 : value & 0xF;
+}
+
+static double wrap_turn(double x) {
+  return x - floor(x + 0.5);
+}
+
+static symbol_obs symbols_seen[MAX_SYMBOLS];
+static uint32_t job_phase[MAX_JOBS];
+static uint32_t job_word[MAX_JOBS];
+
+static void run_burst(const burst_spec *spec, burst_result *out) {
+  rng r = {(uint64_t)cbd_chan_hash(spec->name) ^ 0x5DEECE66DULL};
+  double sps = FS / spec->baud;
+  int bps = spec->mode == MODE_BPSK ? 1 : 2;
+  int mf_step = spec->baud == 4800 ? 4 : 8;
+  double mf_delay = spec->baud == 4800 ? 76.5 : 136.5;
+  int freq_first = spec->baud == 4800 ? 66 : 38;
+  double ebn0 = spec->ebn0;
+  cbd_burst_cfg cfg;
+  int iq[2 * JOB];
+  int lock_index = -1;
+  long long s0;
+
+  memset(out, 0, sizeof *out);
+  memset(symbols_seen, 0, sizeof symbols_seen);
+
+  /* burst parameters and the scanner's view of it */
+  double f0 = uniform(&r, -14000.0, 14000.0);
+  double phase_deg = uniform(&r, 0.0, 360.0);
+  double frac = uniform(&r, 0.0, sps);
+  long long start = 2048 + (long long)uniform(&r, 0.0, 128.0);
+  double ramp = uniform(&r, 0.0, 1.0) < 0.5 ? -100.0 : 100.0;
+  double coarse_error = uniform(&r, -150.0, 150.0);
+  if (!isnan(spec->coarse_error)) coarse_error = spec->coarse_error;
+  long tone = lround((f0 + coarse_error) / TONE_HZ);
+  unsigned word = (unsigned)((uint32_t)tone << 16);
+
+  /* first sighting within the first 64 carrier symbols, start as the allocator sets it */
+  long long frame_low = (long long)ceil(((double)start + sps - 255.0) / 128.0);
+  long long frame_high = (long long)floor(((double)start + 64.0 * sps - 255.0 - 1e-9) / 128.0);
+  long long frame = frame_low + (long long)uniform(&r, 0.0, (double)(frame_high - frame_low + 1));
+  s0 = 128 * (frame - 3) - 256;
+  if (s0 < 0) s0 = 0;
+  if (!isnan(spec->timing_error)) {
+    int loop_start = spec->baud == 4800 ? 120 : 90;
+    double grid = (double)s0 + mf_step * 4.0 * loop_start - mf_delay - (double)start;
+    frac = fmod(grid - spec->timing_error * sps, sps);
+    if (frac < 0) frac += sps;
+  }
+  double t0 = (double)start + frac;
+
+  int h = cbd_chan_new(spec->name, spec->sigma);
+  if (h < 0) {
+    fprintf(stderr, "cbd_curves: no channel for %s\n", spec->name);
+    exit(2);
+  }
+  int stop = spec->stop_data < 0 ? -1 : 192 + spec->stop_data + 16 * (spec->stop_data / 256);
+  if (cbd_chan_add_burst(h, spec->mode, spec->baud, start, frac, 0.0, f0, ramp, phase_deg, ebn0, spec->payload, 0,
+                         0, stop) != 0) {
+    fprintf(stderr, "cbd_curves: burst rejected for %s\n", spec->name);
+    exit(2);
+  }
+  if (spec->step_data >= 0)
+    cbd_chan_add_phase_step(h, 0, 192 + spec->step_data + 16 * (spec->step_data / 256), spec->step_deg);
+  for (long long n = 0; n < s0; n++) cbd_chan_next(h, &iq[0], &iq[1]);
+
+  default_cfg(&cfg, spec);
+  cbd_demod *d = cbd_demod_new();
+  cbd_demod_init(d, 17, s0, word, &cfg);
+
+  /* jobs until the finish */
+  long long end = cbd_chan_burst_end(h, 0);
+  int finished = 0;
+  int job = 0;
+  uint32_t dds_phase = 0;
+  while (!finished) {
+    if (job >= MAX_JOBS || s0 + (long long)JOB * job > end + 256LL * JOB) {
+      fprintf(stderr, "cbd_curves: %s did not finish after %d jobs\n", spec->name, job);
+      exit(2);
+    }
+    for (int n = 0; n < JOB; n++) cbd_chan_next(h, &iq[2 * n], &iq[2 * n + 1]);
+    finished = cbd_demod_job(d, iq);
+
+    job_word[job] = (uint32_t)cbd_demod_obs(d, CBD_OBS_DDS, 0, CBD_OBS_WORD);
+    job_phase[job] = dds_phase;
+    dds_phase += job_word[job] * JOB;
+    if (cbd_demod_obs_count(d, CBD_OBS_CORRECTION) > 0) {
+      long long delta = cbd_demod_obs(d, CBD_OBS_CORRECTION, 0, CBD_OBS_WORD);
+      double centre = (double)s0 + mf_step * 4.0 * (freq_first + 15.5) - mf_delay;
+      out->has_correction = 1;
+      out->freq_hz = (double)(int32_t)(word + (uint32_t)delta) * WORD_HZ;
+      out->freq_true = f0 + ramp * (centre - t0) / FS;
+      out->coarse_hz = (double)(int32_t)word * WORD_HZ;
+    }
+    for (int n = 0; n < cbd_demod_obs_count(d, CBD_OBS_SYMBOL); n++) {
+      long long index = cbd_demod_obs(d, CBD_OBS_SYMBOL, n, CBD_OBS_INDEX);
+      if (index < 0 || index >= MAX_SYMBOLS) continue;
+      symbol_obs *s = &symbols_seen[index];
+      s->valid = 1;
+      s->i = (int)cbd_demod_obs(d, CBD_OBS_SYMBOL, n, CBD_OBS_I);
+      s->q = (int)cbd_demod_obs(d, CBD_OBS_SYMBOL, n, CBD_OBS_Q);
+      s->tau = (uint32_t)cbd_demod_obs(d, CBD_OBS_SYMBOL, n, CBD_OBS_TAU);
+      s->theta = (uint32_t)cbd_demod_obs(d, CBD_OBS_SYMBOL, n, CBD_OBS_THETA);
+    }
+    if (cbd_demod_obs_count(d, CBD_OBS_ESTIMATE) > 0)
+      out->amplitude = 4.0 * cbd_chan_burst_amp(h, 0) *
+                       (double)cbd_demod_obs(d, CBD_OBS_ESTIMATE, 0, CBD_OBS_GAIN) / 65536.0 / 4096.0;
+    if (cbd_demod_obs_count(d, CBD_OBS_LOCK) > 0)
+      lock_index = (int)cbd_demod_obs(d, CBD_OBS_LOCK, 0, CBD_OBS_INDEX);
+    job++;
+  }
+
+  out->status = cbd_demod_status(d);
+  out->symbols = cbd_demod_symbols(d);
+  out->slips = cbd_demod_slips(d);
+  cbd_demod_header(d, out->header);
+  out->locked = lock_index >= 0;
+
+  /* lock position */
+  if (out->locked) {
+    unsigned long long integer = (unsigned long long)out->header[3] << 32 | out->header[2];
+    double ts = (double)integer + (out->header[4] & 0xFF) / 256.0;
+    out->ts_error = ts - cbd_chan_burst_uw_pos(h, 0);
+    out->lock_correct = fabs(out->ts_error) < sps;
+  }
+  out->esn0_db = (int16_t)(out->header[6] & 0xFFFF) / 16.0;
+  out->esn0_true = ebn0 + 10.0 * log10(bps);
+  out->freq_word_error = (double)(int32_t)out->header[5] * WORD_HZ - out->freq_true;
+
+  /* bit errors against the generator */
+  {
+    int nbits = cbd_chan_burst_nbits(h, 0);
+    int hard_ok = out->locked && out->slips == 0;
+    int rotation = (out->header[1] >> 24) & 3;
+    out->bits = nbits;
+    for (int b = 0; b < nbits; b++) {
+      int symbol = b / bps;
+      int bit = cbd_chan_burst_bit(h, 0, b);
+      int value;
+      if (symbol >= out->symbols) {
+        out->errors += 0.5;
+        out->bit_errors_exact++;
+        out->bad[symbol] = 1;
+        if (hard_ok) out->hard_errors += 0.5;
+        continue;
+      }
+      int byte = cbd_demod_soft(d, symbol);
+      value = nibble(bps == 1 || b % 2 == 0 ? byte & 0xF : byte >> 4);
+      if (value == 0) {
+        out->errors += 0.5;
+        out->bit_errors_exact++;
+        out->bad[symbol] = 1;
+      } else if ((value < 0) != bit) {
+        out->errors += 1.0;
+        out->bit_errors_exact++;
+        out->bad[symbol] = 1;
+      }
+      if (hard_ok) {
+        int index = lock_index + 1 + symbol + 16 * (symbol / 256);
+        const symbol_obs *s = index < MAX_SYMBOLS ? &symbols_seen[index] : NULL;
+        if (!s || !s->valid) {
+          out->hard_errors += 0.5;
+          continue;
+        }
+        int i = s->i, q = s->q, ri, rq;
+        switch (rotation) {
+        case 0: ri = i; rq = q; break;
+        case 1: ri = q; rq = -i; break;
+        case 2: ri = -i; rq = -q; break;
+        default: ri = -q; rq = i; break;
+        }
+        int component = bps == 1 || b % 2 == 0 ? ri : rq;
+        if ((component < 0) != bit) out->hard_errors += 1.0;
+      }
+    }
+    out->hard_valid = hard_ok;
+  }
+
+  /* phase error of the tracking loop against the channel's carrier */
+  if (spec->phase_settle > 0 && out->locked && out->status == 0) {
+    double symmetry = spec->mode == MODE_BPSK ? 2.0 : 4.0;
+    double sum_sin = 0, sum_cos = 0;
+    static double error[MAX_SYMBOLS];
+    int count = 0;
+    for (int index = lock_index + spec->phase_settle; index < MAX_SYMBOLS; index++) {
+      const symbol_obs *s = &symbols_seen[index];
+      if (!s->valid) continue;
+      double x = (double)s0 + mf_step * (s->tau / 65536.0) - mf_delay;
+      double t = (x - t0) / FS;
+      long long n = (long long)floor(x - (double)s0);
+      double within = x - (double)s0 - (double)n;
+      int j = (int)(n / JOB);
+      uint32_t dds = job_phase[j] + job_word[j] * (uint32_t)(n % JOB);
+      double carrier = phase_deg / 360.0 + f0 * t + 0.5 * ramp * t * t;
+      double mixer = (dds + within * (int32_t)job_word[j]) / 4294967296.0;
+      double e = wrap_turn(s->theta / 4294967296.0 - (carrier - mixer)) * 2 * PI;
+      error[count++] = e;
+      sum_sin += sin(symmetry * e);
+      sum_cos += cos(symmetry * e);
+    }
+    double mean = atan2(sum_sin, sum_cos) / symmetry;
+    for (int n = 0; n < count; n++) {
+      double e = wrap_turn((error[n] - mean) * symmetry / (2 * PI)) * 2 * PI / symmetry;
+      out->phase_sum += e;
+      out->phase_sumsq += e * e;
+    }
+    out->phase_count = count;
+  }
+
+  cbd_demod_free(d);
+  cbd_chan_free(h);
+}
+
+/* BER */
+
+static void ber_point(int mode, int baud, double ebn0, int bursts) {
+  double bits = 0, errors = 0, hard = 0, hard_bits = 0, locked_bits = 0, locked_errors = 0;
+  int missed = 0, lost = 0, slips = 0;
+  for (int n = 0; n < bursts; n++) {
+    burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 2048,
+                       .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
+                       .coarse_error = NAN, .timing_error = NAN};
+    burst_result result;
+    snprintf(spec.name, sizeof spec.name, "ber-%s-%d-eb%.2f-burst%d", MODE_NAME[mode], baud, ebn0, n);
+    run_burst(&spec, &result);
+    bits += result.bits;
+    errors += result.errors;
+    if (result.lock_correct) {
+      locked_bits += result.bits;
+      locked_errors += result.errors;
+    }
+    if (result.hard_valid) {
+      hard += result.hard_errors;
+      hard_bits += result.bits;
+    }
+    missed += !result.locked;
+    lost += result.status == 1;
+    slips += result.slips;
+  }
+  printf("ber mode=%s rate=%d ebn0=%.2f bursts=%d bits=%.0f errors=%.1f locked_bits=%.0f locked_errors=%.1f "
+         "hard_bits=%.0f hard_errors=%.1f missed=%d lost=%d slips=%d\n",
+         MODE_NAME[mode], baud, ebn0, bursts, bits, errors, locked_bits, locked_errors, hard_bits, hard, missed, lost,
+         slips);
+  fflush(stdout);
+}
+
+/* ACQUISITION AND FREQUENCY ESTIMATE */
+
+static void acquisition(int baud, double ebn0, int bursts) {
+  int locked = 0, correct = 0, estimates = 0, outliers = 0, missed = 0;
+  double amp_sum = 0, amp_sumsq = 0, amp_missed = 0;
+  double sum = 0, sumsq = 0, cross = 0, coarse_sq = 0, gain_num = 0;
+  static double error_list[100000];
+  static double residual_list[100000];
+  for (int n = 0; n < bursts; n++) {
+    burst_spec spec = {.mode = MODE_BPSK, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 16,
+                       .cfg_mode = MODE_BPSK, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
+                       .coarse_error = NAN, .timing_error = NAN};
+    burst_result result;
+    snprintf(spec.name, sizeof spec.name, "acq-bpsk-%d-eb%.2f-burst%d", baud, ebn0, n);
+    run_burst(&spec, &result);
+    locked += result.locked;
+    correct += result.lock_correct;
+    amp_sum += result.amplitude;
+    amp_sumsq += result.amplitude * result.amplitude;
+    if (!result.lock_correct) {
+      missed++;
+      amp_missed += result.amplitude;
+    }
+    if (result.has_correction && estimates < 100000) {
+      double error = result.freq_hz - result.freq_true;
+      double residual = result.freq_true - result.coarse_hz;
+      error_list[estimates] = error;
+      residual_list[estimates] = residual;
+      estimates++;
+      sum += error;
+      sumsq += error * error;
+      cross += (result.freq_hz - result.coarse_hz) * residual;
+      coarse_sq += residual * residual;
+      outliers += fabs(error) > 50.0;
+    }
+  }
+  double amp_mean = amp_sum / bursts;
+  printf("acq rate=%d ebn0=%.2f bursts=%d locked=%d correct=%d amplitude_mean=%.4f amplitude_sd=%.4f "
+         "amplitude_missed=%.4f\n",
+         baud, ebn0, bursts, locked, correct, amp_mean, sqrt(amp_sumsq / bursts - amp_mean * amp_mean),
+         missed ? amp_missed / missed : 0.0);
+
+  /* the correction's gain on the coarse error, and the scatter left after it */
+  gain_num = coarse_sq > 0 ? cross / coarse_sq : 0;
+  double mean = estimates ? sum / estimates : 0;
+  double var = estimates ? sumsq / estimates - mean * mean : 0;
+  double fit_sum = 0, fit_sumsq = 0;
+  for (int n = 0; n < estimates; n++) {
+    double left = error_list[n] - (gain_num - 1.0) * residual_list[n];
+    fit_sum += left;
+    fit_sumsq += left * left;
+  }
+  double fit_mean = estimates ? fit_sum / estimates : 0;
+  double fit_var = estimates ? fit_sumsq / estimates - fit_mean * fit_mean : 0;
+  printf("freq rate=%d esn0=%.2f estimates=%d mean=%.4f var=%.4f gain=%.5f var_after_gain=%.4f outliers=%d\n",
+         baud, ebn0, estimates, mean, var, gain_num, fit_var, outliers);
+  fflush(stdout);
+}
+
+/* TRACKING PHASE ERROR */
+
+static void phase_point(int mode, int baud, double ebn0, int bursts) {
+  double sum = 0, sumsq = 0, esn0_sum = 0, esn0_sumsq = 0;
+  long count = 0;
+  int used = 0, esn0_count = 0;
+  int settle = baud == 4800 ? 300 : 150;
+  for (int n = 0; n < bursts; n++) {
+    burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 2048,
+                       .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
+                       .phase_settle = settle, .coarse_error = NAN, .timing_error = NAN};
+    burst_result result;
+    snprintf(spec.name, sizeof spec.name, "phase-%s-%d-eb%.2f-burst%d", MODE_NAME[mode], baud, ebn0, n);
+    run_burst(&spec, &result);
+    if (result.locked) {
+      double error = result.esn0_db - result.esn0_true;
+      esn0_sum += error;
+      esn0_sumsq += error * error;
+      esn0_count++;
+    }
+    if (result.phase_count == 0) continue;
+    used++;
+    sum += result.phase_sum;
+    sumsq += result.phase_sumsq;
+    count += result.phase_count;
+  }
+  double mean = count ? sum / count : 0;
+  double var = count ? sumsq / count - mean * mean : 0;
+  printf("phase mode=%s rate=%d esn0=%.2f bursts=%d used=%d samples=%ld var=%.6e\n", MODE_NAME[mode], baud,
+         ebn0 + 10.0 * log10(mode == MODE_BPSK ? 1 : 2), bursts, used, count, var);
+  double esn0_mean = esn0_count ? esn0_sum / esn0_count : 0;
+  printf("esn0 mode=%s rate=%d esn0=%.2f bursts=%d mean_error=%.3f sd_error=%.3f\n", MODE_NAME[mode], baud,
+         ebn0 + 10.0 * log10(mode == MODE_BPSK ? 1 : 2), esn0_count, esn0_mean,
+         esn0_count ? sqrt(esn0_sumsq / esn0_count - esn0_mean * esn0_mean) : 0.0);
+  fflush(stdout);
+}
+
+/* HIGH-SNR DECODE */
+
+static int decode_failures;
+
+static void expect(int condition, const char *name, const char *what) {
+  if (!condition) {
+    printf("decode case=%s check=\"%s\" result=FAIL\n", name, what);
+    decode_failures++;
+  }
+}
+
+/* Data symbols below good_until and from good_from on must decode exactly */
+static void decode_case(const burst_spec *spec, int want_status, int want_symbols, int want_slips, int good_until,
+                        int good_from) {
+  static burst_result result;
+  int failures = decode_failures;
+  int bad = 0;
+  run_burst(spec, &result);
+  for (int n = 0; n < spec->payload; n++) bad += result.bad[n] && (n < good_until || n >= good_from);
+
+  unsigned w0 = result.header[0];
+  int mode = spec->enable_qpsk ? spec->cfg_mode : MODE_BPSK;
+  expect(result.status == want_status, spec->name, "status");
+  expect(result.symbols == want_symbols, spec->name, "data symbols");
+  expect(result.slips == want_slips, spec->name, "pilot slips");
+  expect(bad == 0, spec->name, "payload bits");
+  expect(w0 >> 24 == 0xCB && ((w0 >> 20) & 0xF) == (unsigned)want_status && ((w0 >> 18) & 3) == (unsigned)mode &&
+             ((w0 >> 17) & 1) == (spec->baud == 4800) && ((w0 >> 15) & 3) == 2 && ((w0 >> 13) & 3) == 0 &&
+             ((w0 >> 8) & 31) == 17 && (w0 & 0xFF) == 8,
+         spec->name, "header word 0");
+  expect((result.header[1] & 0x1FFF) == (unsigned)want_symbols && ((result.header[1] >> 13) & 7) == 0 &&
+             ((result.header[1] >> 16) & 0xFF) == (unsigned)want_slips && (result.header[1] >> 26) == 0,
+         spec->name, "header word 1");
+  expect((result.header[4] >> 8) == 0 && (result.header[6] >> 16) == 0 && result.header[7] == 0, spec->name,
+         "reserved header bits");
+  if (want_status == 2) {
+    expect(result.header[2] == 0 && result.header[3] == 0 && result.header[4] == 0 && result.header[6] == 0,
+           spec->name, "no-lock header fields zero");
+  } else {
+    expect(fabs(result.ts_error) < 19200.0 / spec->baud, spec->name, "timestamp within a quarter symbol");
+    expect(fabs(result.freq_word_error) < 3.0, spec->name, "frequency within 3 Hz");
+    if (spec->enable_esn0)
+      expect(result.esn0_db > 6.0, spec->name, "Es/N0 above 6 dB");
+    else
+      expect(result.header[6] == 0, spec->name, "Es/N0 zero without the estimator");
+  }
+  printf("decode case=%s status=%d symbols=%d slips=%d bad_symbols=%d bit_errors=%ld ts_error=%.3f "
+         "freq_error=%.2f esn0=%.2f esn0_true=%.2f result=%s\n",
+         spec->name, result.status, result.symbols, result.slips, bad, result.bit_errors_exact, result.ts_error,
+         result.freq_word_error, result.esn0_db, result.esn0_true, decode_failures == failures ? "PASS" : "FAIL");
+}
+
+static burst_spec decode_spec(const char *name, int mode, int baud) {
+  burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = 20.0, .sigma = DECODE_SIGMA, .payload = 700,
+                     .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
+                     .coarse_error = 0.0, .timing_error = 0.0};
+  rng r = {(uint64_t)cbd_chan_hash(name)};
+  spec.timing_error = uniform(&r, -0.25, 0.25);
+  snprintf(spec.name, sizeof spec.name, "%s", name);
+  return spec;
+}
+
+/* OQPSK with the symbol timing 0.4 symbol away from the loop start */
+static int run_decode_oqpsk_timing(void) {
+  static const int bauds[2] = {4800, 2400};
+  char name[96];
+  for (int b = 0; b < 2; b++) {
+    snprintf(name, sizeof name, "decode-oqpsk-%d-timing-0.4", bauds[b]);
+    burst_spec spec = decode_spec(name, MODE_OQPSK, bauds[b]);
+    spec.timing_error = 0.4;
+    decode_case(&spec, 0, 700, 0, 700, 700);
+  }
+  return decode_failures;
+}
+
+static int run_decode(void) {
+  static const int bauds[2] = {4800, 2400};
+  char name[96];
+  for (int mode = 0; mode < 3; mode++) {
+    for (int b = 0; b < 2; b++) {
+      snprintf(name, sizeof name, "decode-%s-%d", MODE_NAME[mode], bauds[b]);
+      burst_spec spec = decode_spec(name, mode, bauds[b]);
+      decode_case(&spec, 0, 700, 0, 700, 700);
+    }
+  }
+
+  /* build options */
+  burst_spec no_esn0 = decode_spec("decode-bpsk-4800-no-esn0", MODE_BPSK, 4800);
+  no_esn0.enable_esn0 = 0;
+  decode_case(&no_esn0, 0, 700, 0, 700, 700);
+  burst_spec no_qpsk = decode_spec("decode-qpsk-setting-bpsk-build-2400", MODE_BPSK, 2400);
+  no_qpsk.cfg_mode = MODE_QPSK;
+  no_qpsk.enable_qpsk = 0;
+  decode_case(&no_qpsk, 0, 700, 0, 700, 700);
+
+  /* ends other than OK */
+  burst_spec no_uw = decode_spec("decode-uw-limit-150-bpsk-4800", MODE_BPSK, 4800);
+  no_uw.uw_limit = 150;
+  decode_case(&no_uw, 2, 0, 0, 0, 700);
+  burst_spec cut = decode_spec("decode-carrier-stops-qpsk-4800", MODE_QPSK, 4800);
+  cut.stop_data = 300;
+  decode_case(&cut, 1, 512, 0, 296, 700);
+
+  /* pilot slips after a carrier phase step, data between the step and the pilot block not checked */
+  burst_spec half_turn = decode_spec("decode-phase-step-180-bpsk-4800", MODE_BPSK, 4800);
+  half_turn.step_data = 100;
+  half_turn.step_deg = 180.0;
+  decode_case(&half_turn, 0, 700, 1, 98, 256);
+  burst_spec quarter_turn = decode_spec("decode-phase-step-90-qpsk-2400", MODE_QPSK, 2400);
+  quarter_turn.step_data = 300;
+  quarter_turn.step_deg = 90.0;
+  decode_case(&quarter_turn, 0, 700, 1, 298, 512);
+  burst_spec oqpsk_turn = decode_spec("decode-phase-step-180-oqpsk-4800", MODE_OQPSK, 4800);
+  oqpsk_turn.step_data = 60;
+  oqpsk_turn.step_deg = 180.0;
+  decode_case(&oqpsk_turn, 0, 700, 1, 58, 256);
+  return decode_failures;
+}
+
+/* MAIN */
+
+static void usage(void) {
+  fprintf(stderr, "usage: cbd_curves decode | decode-oqpsk-timing | quick | full\n");
+  exit(2);
+}
+
+int main(int argc, char **argv) {
+  static const int bauds[2] = {4800, 2400};
+  static const double limit_db[3] = {1.0, 1.0, 1.5};
+  const double theory_db = 6.7895; /* Eb/N0 at BER 1e-3, checked again by the comparison script */
+
+  if (argc != 2) usage();
+  if (strcmp(argv[1], "decode") == 0 || strcmp(argv[1], "decode-oqpsk-timing") == 0) {
+    int failures = argv[1][6] ? run_decode_oqpsk_timing() : run_decode();
+    printf("decode failures=%d\n", failures);
+    return failures ? 1 : 0;
+  }
+
+  int quick = strcmp(argv[1], "quick") == 0;
+  if (!quick && strcmp(argv[1], "full") != 0) usage();
+  printf("run kind=%s\n", quick ? "quick" : "full");
+
+  for (int mode = 0; mode < 3; mode++) {
+    for (int b = 0; b < 2; b++) {
+      int bursts = (mode == MODE_BPSK ? 2 : 1) * (quick ? 10 : 50);
+      if (quick) {
+        ber_point(mode, bauds[b], theory_db + limit_db[mode], bursts * 2);
+      } else {
+        for (double ebn0 = 5.0; ebn0 <= 9.01; ebn0 += 0.5) ber_point(mode, bauds[b], ebn0, bursts);
+      }
+    }
+  }
+  for (int b = 0; b < 2; b++) acquisition(bauds[b], 6.0, quick ? 300 : 2000);
+  for (int mode = 0; mode < 3; mode++)
+    for (int b = 0; b < 2; b++) phase_point(mode, bauds[b], 10.0, quick ? 4 : 20);
+  printf("run end\n");
+  return 0;
+}

@@ -1,0 +1,727 @@
+#include "cbd_model_demod.h"
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cbd_tables.h"
+
+#define JOB_SAMPLES 64
+#define JOB_DECIMATED 16
+#define DECIM_TAPS 32
+#define Z_RING 128
+#define W_RING 256
+#define UW_LENGTH 32
+#define PILOT_LENGTH 16
+#define PILOT_SPACING 256
+#define MAX_PAYLOAD 2048
+#define FREQ_SYMBOLS 32
+#define FREQ_LAGS 16
+#define PHASE_SYMBOLS 8
+#define OBS_CAPACITY 32
+#define GAIN_NUMERATOR 3536390726LL
+#define GAIN_MAX ((1LL << 24) - 1)
+
+enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
+enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
+
+/* WINDOWS PER RATE, IN SYMBOLS FROM THE START SAMPLE */
+typedef struct rate_plan {
+  int freq_first;
+  int phase_first;
+  int loop_start;
+  int freq_gain;
+  int mf_delay_q8;  /* filter delay, 1/256 input sample */
+  int sample_shift; /* tau to 1/256 input sample */
+} rate_plan;
+
+static const rate_plan PLAN_2400 = {38, 80, 90, 3855, 34944, 5};
+static const rate_plan PLAN_4800 = {66, 111, 120, 7710, 19584, 6};
+
+typedef struct obs_record {
+  long long field[CBD_OBS_FIELDS];
+} obs_record;
+
+struct cbd_demod {
+  int ctx;
+  long long start;
+  cbd_burst_cfg cfg;
+  int mode;
+  const rate_plan *plan;
+
+  /* front */
+  uint32_t phase;
+  uint32_t word;
+  uint32_t pending_delta;
+  int pending;
+  int mix_i[DECIM_TAPS];
+  int mix_q[DECIM_TAPS];
+  long long mix_count;
+
+  /* matched filter */
+  int z_i[Z_RING];
+  int z_q[Z_RING];
+  long long z_count;
+  int w_i[W_RING];
+  int w_q[W_RING];
+  long long w_count;
+
+  /* estimates */
+  int v_i[FREQ_SYMBOLS];
+  int v_q[FREQ_SYMBOLS];
+  int64_t p_i;
+  int64_t p_q;
+  long long gain;
+  int loops_running;
+
+  /* loops */
+  uint32_t theta;
+  int32_t nu;
+  int32_t iota;
+  uint32_t tau;
+  int step;
+  int tracking;
+  int lock_pending;
+  int ui_prev;
+  int uq_prev;
+  int di_prev;
+  int dq_prev;
+
+  /* frame sync */
+  int finished;
+  int finished_now;
+  int status;
+  long long seen;
+  int soft_i[UW_LENGTH];
+  int soft_q[UW_LENGTH];
+  int dero_i[UW_LENGTH];
+  int dero_q[UW_LENGTH];
+  int locked;
+  int rotation;
+  int lock_rotation;
+  int slips;
+  int data_count;
+  int pilot_count;
+  int pilot_i[PILOT_LENGTH];
+  int pilot_q[PILOT_LENGTH];
+  long long timestamp;
+  int fraction;
+  int esn0;
+  unsigned char record[MAX_PAYLOAD];
+
+  /* observations of the last job */
+  int obs_count[CBD_OBS_KINDS];
+  obs_record obs[CBD_OBS_KINDS][OBS_CAPACITY];
+};
+
+/* ARITHMETIC */
+
+static int64_t asr(int64_t x, int n) {
+  return x >= 0 ? x >> n : -((-x - 1) >> n) - 1;
+}
+
+static int64_t rnd(int64_t x, int n) {
+  return asr(x + (1LL << (n - 1)), n);
+}
+
+static int64_t sat(int64_t x, int width) {
+  int64_t high = (1LL << (width - 1)) - 1;
+  int64_t low = -(1LL << (width - 1));
+  return x > high ? high : x < low ? low : x;
+}
+
+static int64_t wrap(int64_t x, int width) {
+  uint64_t mask = (1ULL << width) - 1;
+  uint64_t value = (uint64_t)x & mask;
+  return (value >> (width - 1)) ? (int64_t)(value | ~mask) : (int64_t)value;
+}
+
+static int sinq(unsigned p) {
+  unsigned index = p & 0xFF;
+  switch ((p >> 8) & 3) {
+  case 0: return CBD_SINE_QUARTER[index];
+  case 1: return CBD_SINE_QUARTER[255 - index];
+  case 2: return -CBD_SINE_QUARTER[index];
+  default: return -CBD_SINE_QUARTER[255 - index];
+  }
+}
+
+static int cosq(unsigned p) {
+  return sinq(p + 256);
+}
+
+static int hard(int64_t x) {
+  return x >= 0 ? 1 : -1;
+}
+
+static void cordic(int64_t x, int64_t y, uint32_t *angle, int64_t *magnitude) {
+  uint32_t a = 0;
+  x = wrap(x, 24);
+  y = wrap(y, 24);
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    a = 1u << 19;
+  }
+  for (int i = 0; i < 16; i++) {
+    int64_t dx = asr(y, i);
+    int64_t dy = asr(x, i);
+    if (y >= 0) {
+      x = wrap(x + dx, 27);
+      y = wrap(y - dy, 27);
+      a += CBD_CORDIC_ATAN[i];
+    } else {
+      x = wrap(x - dx, 27);
+      y = wrap(y + dy, 27);
+      a -= CBD_CORDIC_ATAN[i];
+    }
+  }
+  *angle = a & 0xFFFFF;
+  *magnitude = x;
+}
+
+static void rotate(int r, int i, int q, int *ri, int *rq) {
+  switch (r & 3) {
+  case 0: *ri = i; *rq = q; break;
+  case 1: *ri = q; *rq = -i; break;
+  case 2: *ri = -i; *rq = -q; break;
+  default: *ri = -q; *rq = i; break;
+  }
+}
+
+static int soft(int64_t x) {
+  int64_t s = rnd(x, 10);
+  return (int)(s > 7 ? 7 : s < -7 ? -7 : s);
+}
+
+/* OBSERVATIONS */
+
+static obs_record *obs_add(cbd_demod *d, int kind) {
+  if (d->obs_count[kind] >= OBS_CAPACITY) {
+    fprintf(stderr, "cbd_model_demod: observation list %d full\n", kind);
+    abort();
+  }
+  obs_record *record = &d->obs[kind][d->obs_count[kind]++];
+  memset(record, 0, sizeof *record);
+  return record;
+}
+
+static void obs_clear(cbd_demod *d, int first, int last) {
+  for (int kind = first; kind <= last; kind++) d->obs_count[kind] = 0;
+}
+
+int cbd_demod_obs_count(const cbd_demod *d, int kind) {
+  if (kind < 0 || kind >= CBD_OBS_KINDS) return -1;
+  return d->obs_count[kind];
+}
+
+long long cbd_demod_obs(const cbd_demod *d, int kind, int n, int field) {
+  if (kind < 0 || kind >= CBD_OBS_KINDS || n < 0 || n >= d->obs_count[kind] || field < 0 ||
+      field >= CBD_OBS_FIELDS) {
+    fprintf(stderr, "cbd_model_demod: no observation kind %d entry %d field %d\n", kind, n, field);
+    abort();
+  }
+  return d->obs[kind][n].field[field];
+}
+
+/* CONTEXT */
+
+cbd_demod *cbd_demod_new(void) {
+  return calloc(1, sizeof(cbd_demod));
+}
+
+void cbd_demod_free(cbd_demod *d) {
+  free(d);
+}
+
+void cbd_demod_init(cbd_demod *d, int ctx, long long start, unsigned coarse_word, const cbd_burst_cfg *cfg) {
+  memset(d, 0, sizeof *d);
+  d->ctx = ctx;
+  d->start = start;
+  d->cfg = *cfg;
+  d->mode = cfg->enable_qpsk ? cfg->mode : MODE_BPSK;
+  d->plan = cfg->rate ? &PLAN_4800 : &PLAN_2400;
+  d->word = coarse_word;
+  d->status = STATUS_OVERRUN;
+}
+
+/* FRONT */
+
+int cbd_demod_front_job(cbd_demod *d, const int iq[2 * JOB_SAMPLES], int z[2 * JOB_DECIMATED]) {
+  int produced = 0;
+
+  obs_clear(d, CBD_OBS_Z, CBD_OBS_Z);
+  obs_clear(d, CBD_OBS_DDS, CBD_OBS_DDS);
+  if (d->pending) {
+    d->word += d->pending_delta;
+    d->pending = 0;
+  }
+  obs_add(d, CBD_OBS_DDS)->field[CBD_OBS_WORD] = d->word;
+
+  for (int n = 0; n < JOB_SAMPLES; n++) {
+    unsigned p = d->phase >> 22;
+    int64_t c = cosq(p);
+    int64_t s = sinq(p);
+    int64_t xi = iq[2 * n];
+    int64_t xq = iq[2 * n + 1];
+    int slot = (int)(d->mix_count % DECIM_TAPS);
+    d->mix_i[slot] = (int)rnd(xi * c + xq * s, 13);
+    d->mix_q[slot] = (int)rnd(xq * c - xi * s, 13);
+    d->phase += d->word;
+    d->mix_count++;
+
+    if ((n & 3) == 3) {
+      int64_t acc_i = 0;
+      int64_t acc_q = 0;
+      for (int i = 0; i < DECIM_TAPS; i++) {
+        long long index = d->mix_count - 1 - i;
+        if (index < 0) break;
+        acc_i += (int64_t)CBD_DECIM[i] * d->mix_i[index % DECIM_TAPS];
+        acc_q += (int64_t)CBD_DECIM[i] * d->mix_q[index % DECIM_TAPS];
+      }
+      z[2 * produced] = (int)sat(rnd(acc_i, 15), 16);
+      z[2 * produced + 1] = (int)sat(rnd(acc_q, 15), 16);
+      obs_record *record = obs_add(d, CBD_OBS_Z);
+      record->field[CBD_OBS_I] = z[2 * produced];
+      record->field[CBD_OBS_Q] = z[2 * produced + 1];
+      produced++;
+    }
+  }
+  return produced;
+}
+
+void cbd_demod_front_correct(cbd_demod *d, int delta) {
+  d->pending_delta += (uint32_t)delta;
+  d->pending = 1;
+}
+
+/* FRAME SYNC */
+
+static void finish(cbd_demod *d, int status) {
+  d->status = status;
+  d->finished = 1;
+  d->finished_now = 1;
+}
+
+static int uw_sign(const cbd_demod *d, int i) {
+  return ((d->cfg.uw >> (31 - i)) & 1) ? -1 : 1;
+}
+
+static int pilot_sign(const cbd_demod *d, int i) {
+  return ((d->cfg.pilot >> (15 - i)) & 1) ? -1 : 1;
+}
+
+static int projection(const cbd_demod *d, int i, int q) {
+  return d->mode == MODE_BPSK ? i : i + q;
+}
+
+static int scaled(const cbd_demod *d, int threshold) {
+  return d->mode == MODE_BPSK ? threshold : threshold + (threshold >> 1);
+}
+
+static int log2_fixed(uint64_t x) {
+  int e = 63;
+  if (x == 0) return 0;
+  while (!((x >> e) & 1)) e--;
+  unsigned m = e >= 8 ? (unsigned)(x >> (e - 8)) & 0xFF : (unsigned)(x << (8 - e)) & 0xFF;
+  return 256 * e + CBD_LOG2_FRAC[m];
+}
+
+static void estimate_esn0(cbd_demod *d) {
+  int64_t sum = 0;
+  int64_t energy = 0;
+  for (int i = 0; i < UW_LENGTH; i++) {
+    int slot = (int)((d->seen - UW_LENGTH + i) % UW_LENGTH);
+    int di;
+    int dq;
+    rotate(d->rotation, d->dero_i[slot], d->dero_q[slot], &di, &dq);
+    int64_t u = uw_sign(d, i);
+    sum += d->mode == MODE_BPSK ? u * di : asr(u * (di + dq) * 181, 8);
+    energy += (int64_t)di * di + (int64_t)dq * dq;
+  }
+  int64_t num = sum * sum;
+  int64_t den = 32 * energy - num;
+  if (den <= 0) den = 1;
+  int64_t db = rnd((int64_t)(log2_fixed((uint64_t)num) - log2_fixed((uint64_t)den)) * 771, 12);
+  d->esn0 = d->cfg.enable_esn0 ? (int)sat(db, 16) : 0;
+}
+
+static void uw_lock(cbd_demod *d, uint32_t tau, long long index, int correlation) {
+  uint32_t offset = (d->mode == MODE_OQPSK ? 128u : 124u) << 16;
+  int64_t delta = (int64_t)((tau - offset) >> d->plan->sample_shift) - d->plan->mf_delay_q8;
+
+  d->locked = 1;
+  d->lock_rotation = d->rotation;
+  d->lock_pending = 1;
+  d->timestamp = d->start + asr(delta, 8);
+  d->fraction = (int)(delta & 0xFF);
+  estimate_esn0(d);
+
+  obs_record *record = obs_add(d, CBD_OBS_LOCK);
+  record->field[CBD_OBS_INDEX] = index;
+  record->field[CBD_OBS_ROTATION] = d->rotation;
+  record->field[CBD_OBS_CORRELATION] = correlation;
+}
+
+static void uw_search(cbd_demod *d, long long index, int di, int dq, uint32_t tau) {
+  int slot = (int)(d->seen % UW_LENGTH);
+  int best = 0;
+  int best_c = 0;
+
+  if (index >= d->cfg.uw_limit) {
+    finish(d, STATUS_NO_UW);
+    return;
+  }
+  d->soft_i[slot] = soft(di);
+  d->soft_q[slot] = soft(dq);
+  d->dero_i[slot] = di;
+  d->dero_q[slot] = dq;
+  d->seen++;
+  if (d->seen < UW_LENGTH) return;
+
+  for (int r = 0; r < 4; r++) {
+    int c = 0;
+    for (int i = 0; i < UW_LENGTH; i++) {
+      int oldest = (int)((d->seen - UW_LENGTH + i) % UW_LENGTH);
+      int ri;
+      int rq;
+      rotate(r, d->soft_i[oldest], d->soft_q[oldest], &ri, &rq);
+      c += uw_sign(d, i) * projection(d, ri, rq);
+    }
+    if (r == 0 || c > best_c) {
+      best = r;
+      best_c = c;
+    }
+  }
+  if (best_c >= scaled(d, d->cfg.uw_thr)) {
+    d->rotation = best;
+    uw_lock(d, tau, index, best_c);
+  }
+}
+
+static void pilot_check(cbd_demod *d) {
+  int best = 0;
+  int best_c = 0;
+  for (int r = 0; r < 4; r++) {
+    int c = 0;
+    for (int i = 0; i < PILOT_LENGTH; i++) {
+      int ri;
+      int rq;
+      rotate(r, d->pilot_i[i], d->pilot_q[i], &ri, &rq);
+      c += pilot_sign(d, i) * projection(d, ri, rq);
+    }
+    if (r == 0 || c > best_c) {
+      best = r;
+      best_c = c;
+    }
+  }
+  if (best_c < scaled(d, d->cfg.loss_thr)) {
+    finish(d, STATUS_LOST);
+  } else if (best != 0 && best_c >= d->cfg.pilot_thr) {
+    d->rotation = (d->rotation + best) & 3;
+    d->slips++;
+  }
+}
+
+static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t tau) {
+  int si;
+  int sq;
+
+  if (d->finished) return;
+  if (!d->locked) {
+    uw_search(d, index, di, dq, tau);
+    return;
+  }
+
+  rotate(d->rotation, soft(di), soft(dq), &si, &sq);
+  if (d->pilot_count > 0) {
+    int position = PILOT_LENGTH - d->pilot_count;
+    d->pilot_i[position] = si;
+    d->pilot_q[position] = sq;
+    if (--d->pilot_count == 0) pilot_check(d);
+    return;
+  }
+
+  d->record[d->data_count++] = (unsigned char)(((sq & 0xF) << 4) | (si & 0xF));
+  if (d->data_count >= d->cfg.payload_len || d->data_count >= MAX_PAYLOAD) {
+    finish(d, STATUS_OK);
+  } else if (d->data_count % PILOT_SPACING == 0) {
+    d->pilot_count = PILOT_LENGTH;
+  }
+}
+
+/* BACK */
+
+static int w_at(const cbd_demod *d, long long j, int q) {
+  if (j < 0) return 0;
+  if (j >= d->w_count || d->w_count - j > W_RING) {
+    fprintf(stderr, "cbd_model_demod: MF sample %lld outside the history\n", j);
+    abort();
+  }
+  return q ? d->w_q[j % W_RING] : d->w_i[j % W_RING];
+}
+
+static int64_t farrow(const cbd_demod *d, long long n, int mu, int q) {
+  int64_t xm = w_at(d, n - 1, q);
+  int64_t x0 = w_at(d, n, q);
+  int64_t x1 = w_at(d, n + 1, q);
+  int64_t x2 = w_at(d, n + 2, q);
+  int64_t c3 = -xm + 3 * x0 - 3 * x1 + x2;
+  int64_t c2 = 3 * xm - 6 * x0 + 3 * x1;
+  int64_t c1 = -2 * xm - 3 * x0 + 6 * x1 - x2;
+  int64_t t = asr(c3 * mu, 16);
+  t = asr((t + c2) * mu, 16);
+  t = asr((t + c1) * mu, 16);
+  return sat(rnd((t + 6 * x0) * 10923, 16), 16);
+}
+
+static void derotate(int64_t ai, int64_t aq, uint32_t angle, int *di, int *dq) {
+  unsigned p = angle >> 22;
+  int64_t c = cosq(p);
+  int64_t s = sinq(p);
+  *di = (int)sat(rnd(ai * c + aq * s, 15), 16);
+  *dq = (int)sat(rnd(aq * c - ai * s, 15), 16);
+}
+
+static void emit_symbol(cbd_demod *d, long long index, int di, int dq, uint32_t tau) {
+  obs_record *record = obs_add(d, CBD_OBS_SYMBOL);
+  record->field[CBD_OBS_INDEX] = index;
+  record->field[CBD_OBS_I] = di;
+  record->field[CBD_OBS_Q] = dq;
+  record->field[CBD_OBS_TAU] = tau;
+  record->field[CBD_OBS_THETA] = d->theta;
+  record->field[CBD_OBS_NU] = d->nu;
+  frame_sync(d, index, di, dq, tau);
+}
+
+static void back_step(cbd_demod *d) {
+  long long n = d->tau >> 16;
+  int mu = (int)(d->tau & 0xFFFF);
+  int k = d->step;
+  long long symbol = d->plan->loop_start + k;
+  int di, dq, mdi, mdq, ui, uq;
+  int64_t et = 0;
+  int64_t ec;
+
+  /* interpolation and normalization */
+  int64_t on_i = sat(rnd(farrow(d, n, mu, 0) * d->gain, 16), 16);
+  int64_t on_q = sat(rnd(farrow(d, n, mu, 1) * d->gain, 16), 16);
+  int64_t mid_i = sat(rnd(farrow(d, n - 2, mu, 0) * d->gain, 16), 16);
+  int64_t mid_q = sat(rnd(farrow(d, n - 2, mu, 1) * d->gain, 16), 16);
+
+  derotate(on_i, on_q, d->theta, &di, &dq);
+  derotate(mid_i, mid_q, d->theta - (uint32_t)asr(d->nu, 1), &mdi, &mdq);
+
+  /* decisions and detectors */
+  ui = hard(di);
+  switch (d->mode) {
+  case MODE_BPSK:
+    uq = 0;
+    if (k > 0) et = (int64_t)mdi * ((d->ui_prev - ui) / 2);
+    ec = (int64_t)dq * ui;
+    break;
+  case MODE_QPSK:
+    uq = hard(dq);
+    if (k > 0) et = (int64_t)mdi * ((d->ui_prev - ui) / 2) + (int64_t)mdq * ((d->uq_prev - uq) / 2);
+    ec = asr(((int64_t)dq * ui - (int64_t)di * uq) * 181, 8);
+    break;
+  default:
+    uq = hard(mdq); /* uQ(k - 1) */
+    if (k > 1) et = (int64_t)mdi * ((d->ui_prev - ui) / 2) + (int64_t)d->dq_prev * ((d->uq_prev - uq) / 2);
+    ec = asr(((int64_t)dq * ui - (int64_t)mdi * uq) * 181, 8);
+    break;
+  }
+  et = sat(et, 16);
+  ec = sat(ec, 16);
+
+  /* symbols out */
+  if (d->mode == MODE_OQPSK) {
+    if (k > 0) emit_symbol(d, symbol - 1, d->di_prev, mdq, d->tau);
+  } else {
+    emit_symbol(d, symbol, di, d->mode == MODE_QPSK ? dq : 0, d->tau);
+  }
+  d->ui_prev = ui;
+  d->uq_prev = uq;
+  d->di_prev = di;
+  d->dq_prev = dq;
+
+  /* loop update */
+  int64_t kp = (d->tracking ? d->cfg.car_trk_kp : d->cfg.car_acq_kp) & 0xFFFF;
+  int64_t ki = (d->tracking ? d->cfg.car_trk_ki : d->cfg.car_acq_ki) & 0xFFFF;
+  int64_t kpt = d->cfg.tim_kp & 0xFFFF;
+  int64_t kit = d->cfg.tim_ki & 0xFFFF;
+  d->nu = (int32_t)sat((int64_t)d->nu + ec * ki, 32);
+  d->theta += (uint32_t)d->nu + (uint32_t)((uint64_t)(ec * kp) << 4);
+  d->iota = (int32_t)sat((int64_t)d->iota + asr(et * kit, 12), 24);
+  d->tau += (4u << 16) + (uint32_t)asr(et * kpt, 8) + (uint32_t)d->iota;
+  d->step++;
+}
+
+static void estimate_frequency(cbd_demod *d) {
+  int64_t re = 0;
+  int64_t im = 0;
+  int shift = 0;
+  uint32_t angle;
+  int64_t magnitude;
+  const int64_t limit = 1LL << 22;
+
+  for (int m = 1; m <= FREQ_LAGS; m++) {
+    for (int k = m; k < FREQ_SYMBOLS; k++) {
+      int64_t a = d->v_i[k], b = d->v_q[k], c = d->v_i[k - m], e = d->v_q[k - m];
+      re += a * c + b * e;
+      im += b * c - a * e;
+    }
+  }
+  while (asr(re, shift) < -limit || asr(re, shift) >= limit || asr(im, shift) < -limit ||
+         asr(im, shift) >= limit)
+    shift++;
+  cordic(asr(re, shift), asr(im, shift), &angle, &magnitude);
+
+  int64_t a = wrap(angle, 20);
+  int64_t delta = rnd(a * d->plan->freq_gain, 8);
+  cbd_demod_front_correct(d, (int)delta);
+
+  obs_record *record = obs_add(d, CBD_OBS_CORRECTION);
+  record->field[CBD_OBS_WORD] = delta;
+  record->field[CBD_OBS_ANGLE] = a;
+  record->field[CBD_OBS_SHIFT] = shift;
+}
+
+static void estimate_phase(cbd_demod *d) {
+  uint32_t angle;
+  int64_t magnitude;
+
+  cordic(d->p_i, d->p_q, &angle, &magnitude);
+  d->theta = angle << 12;
+  if (d->mode != MODE_BPSK) d->theta -= 1u << 29;
+  d->gain = GAIN_NUMERATOR / (magnitude > 1 ? magnitude : 1);
+  if (d->gain > GAIN_MAX) d->gain = GAIN_MAX;
+
+  d->tau = (uint32_t)(4 * d->plan->loop_start) << 16;
+  d->nu = 0;
+  d->iota = 0;
+  d->step = 0;
+  d->loops_running = 1;
+
+  obs_record *record = obs_add(d, CBD_OBS_ESTIMATE);
+  record->field[CBD_OBS_GAIN] = d->gain;
+  record->field[CBD_OBS_MAGNITUDE] = magnitude;
+  record->field[CBD_OBS_ANGLE] = angle;
+  record->field[CBD_OBS_THETA] = d->theta;
+}
+
+static void mf_sample(cbd_demod *d, int wi, int wq) {
+  long long j = d->w_count;
+  d->w_i[j % W_RING] = wi;
+  d->w_q[j % W_RING] = wq;
+  d->w_count++;
+
+  obs_record *record = obs_add(d, CBD_OBS_MF);
+  record->field[CBD_OBS_INDEX] = j;
+  record->field[CBD_OBS_I] = wi;
+  record->field[CBD_OBS_Q] = wq;
+
+  if (j % 4 == 0) {
+    long long symbol = j / 4;
+    int freq_offset = (int)(symbol - d->plan->freq_first);
+    int phase_offset = (int)(symbol - d->plan->phase_first);
+    if (freq_offset >= 0 && freq_offset < FREQ_SYMBOLS) {
+      d->v_i[freq_offset] = wi;
+      d->v_q[freq_offset] = wq;
+      if (freq_offset == FREQ_SYMBOLS - 1) estimate_frequency(d);
+    }
+    if (phase_offset >= 0 && phase_offset < PHASE_SYMBOLS) {
+      d->p_i += wi;
+      d->p_q += wq;
+      if (phase_offset == PHASE_SYMBOLS - 1) estimate_phase(d);
+    }
+  }
+
+  while (d->loops_running && (long long)(d->tau >> 16) + 2 < d->w_count) back_step(d);
+}
+
+static int z_at(const cbd_demod *d, long long m, int q) {
+  if (m < 0) return 0;
+  return q ? d->z_q[m % Z_RING] : d->z_i[m % Z_RING];
+}
+
+int cbd_demod_job_decimated(cbd_demod *d, const int z[2 * JOB_DECIMATED]) {
+  if (d->finished) return 1;
+  obs_clear(d, CBD_OBS_Z, CBD_OBS_SYMBOL);
+  obs_clear(d, CBD_OBS_CORRECTION, CBD_OBS_LOCK);
+  if (d->lock_pending) d->tracking = 1;
+
+  for (int m = 0; m < JOB_DECIMATED; m++) {
+    long long index = d->z_count++;
+    d->z_i[index % Z_RING] = z[2 * m];
+    d->z_q[index % Z_RING] = z[2 * m + 1];
+    obs_record *record = obs_add(d, CBD_OBS_Z);
+    record->field[CBD_OBS_I] = z[2 * m];
+    record->field[CBD_OBS_Q] = z[2 * m + 1];
+
+    int64_t acc_i = 0;
+    int64_t acc_q = 0;
+    if (d->cfg.rate) {
+      for (int i = 0; i < CBD_RRC4_LEN; i++) {
+        acc_i += (int64_t)CBD_RRC4[i] * z_at(d, index - i, 0);
+        acc_q += (int64_t)CBD_RRC4[i] * z_at(d, index - i, 1);
+      }
+    } else if (index & 1) {
+      for (int i = 0; i < CBD_RRC8_LEN; i++) {
+        acc_i += (int64_t)CBD_RRC8[i] * z_at(d, index - i, 0);
+        acc_q += (int64_t)CBD_RRC8[i] * z_at(d, index - i, 1);
+      }
+    } else {
+      continue;
+    }
+    mf_sample(d, (int)sat(rnd(acc_i, 15), 16), (int)sat(rnd(acc_q, 15), 16));
+  }
+
+  if (d->finished_now) {
+    d->finished_now = 0;
+    return 1;
+  }
+  return 0;
+}
+
+int cbd_demod_job(cbd_demod *d, const int iq[2 * JOB_SAMPLES]) {
+  int z[2 * JOB_DECIMATED];
+  if (d->finished) return 1;
+  cbd_demod_front_job(d, iq, z);
+  return cbd_demod_job_decimated(d, z);
+}
+
+/* RESULTS */
+
+int cbd_demod_status(const cbd_demod *d) {
+  return d->status;
+}
+
+int cbd_demod_symbols(const cbd_demod *d) {
+  return d->data_count;
+}
+
+int cbd_demod_soft(const cbd_demod *d, int n) {
+  return n >= 0 && n < d->data_count ? d->record[n] : -1;
+}
+
+int cbd_demod_slips(const cbd_demod *d) {
+  return d->slips;
+}
+
+void cbd_demod_header(const cbd_demod *d, unsigned words[8]) {
+  uint64_t timestamp = d->locked ? (uint64_t)d->timestamp : 0;
+  int slips = d->slips > 255 ? 255 : d->slips;
+
+  words[0] = 0xCBu << 24 | (unsigned)d->status << 20 | (unsigned)d->mode << 18 |
+             (unsigned)(d->cfg.rate & 1) << 17 | (unsigned)(d->cfg.segment & 3) << 15 |
+             (unsigned)(d->ctx & 31) << 8 | 8u;
+  words[1] = (unsigned)d->data_count | (unsigned)slips << 16 | (unsigned)(d->locked ? d->lock_rotation : 0) << 24;
+  words[2] = (unsigned)(timestamp & 0xFFFFFFFFu);
+  words[3] = (unsigned)(timestamp >> 32);
+  words[4] = d->locked ? (unsigned)d->fraction : 0;
+  words[5] = d->word;
+  words[6] = d->locked ? (unsigned)d->esn0 & 0xFFFF : 0;
+  words[7] = 0;
+}
