@@ -181,13 +181,14 @@ back, frame sync               tokens, symbols, job ends   ``back_beat_t``     v
 frame sync, back               UW lock of a context        context             pulse
 frame sync, scheduler          token retired, finishing    context             pulses
 frame sync, record unit        soft values                 ``rec_write_t``     pulse
+frame sync, record unit        init of a context           context             pulse
 frame sync, record unit        finish with header fields   ``header_t``        valid/ready
 scheduler, record unit         catch-up per context        32 x 32 bits        level
 record unit, allocator, sched  release                     context             pulse
 units, registers               counter and irq events      bits                pulses
 =============================  ==========================  ==================  ===========================================
 
-The front fetches a job's 64 samples into a job buffer before it mixes any of them, so it knows whether the job is void when it passes the job token on. A void job's token carries ``void_job`` and no data beats. Every token (init, job, abort) is retired by frame sync once it has been handled, and the scheduler keeps at most one token per context in flight, including init and abort tokens.
+Every beat from the back names its context in ``tok.ctx``. Frame sync sends a finishing pulse to the scheduler for every finish it sends, OVERRUN included. The front fetches a job's 64 samples into a job buffer before it mixes any of them, so it knows whether the job is void when it passes the job token on. A void job's token carries ``void_job`` and no data beats. Every token (init, job, abort) is retired by frame sync once it has been handled, and the scheduler keeps at most one token per context in flight, including init and abort tokens.
 
 Front
 -----

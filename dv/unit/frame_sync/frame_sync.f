@@ -1,0 +1,7 @@
+rtl/cbd_pkg.sv
+rtl/cbd_tables_pkg.sv
+rtl/cbd_sram_1p.sv
+rtl/cbd_log2.sv
+rtl/cbd_esn0.sv
+rtl/cbd_frame_sync.sv
+dv/unit/frame_sync/tb_cbd_frame_sync.sv

@@ -1,0 +1,5 @@
+rtl/cbd_pkg.sv
+rtl/cbd_sram_1p.sv
+rtl/cbd_sram_2p.sv
+rtl/cbd_record_out.sv
+dv/unit/record/tb_cbd_record_out.sv

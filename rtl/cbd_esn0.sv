@@ -1,0 +1,300 @@
+// Es/N0 of the unique word from the last 32 derotated values of each context.
+
+module cbd_esn0 #(
+    parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
+    parameter type iq_t = cbd_pkg::iq_t,
+    localparam int unsigned CtxW = cbd_pkg::CtxW,
+    localparam int unsigned UwLen = 32,
+    localparam int unsigned PosW = $clog2(UwLen),
+    localparam int unsigned EsnoW = cbd_pkg::EsnoW
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni, // also disables the assertions
+    // verilator lint_on SYNCASYNCNET
+
+    // DEROTATED VALUES BEFORE LOCK
+    input logic            write_i,
+    input logic [CtxW-1:0] write_ctx_i,
+    input logic [PosW-1:0] write_pos_i,
+    input iq_t             write_value_i,
+
+    // ESTIMATE AT UW LOCK
+    input  logic                    start_i,
+    input  logic        [ CtxW-1:0] start_ctx_i,
+    input  logic        [ PosW-1:0] oldest_pos_i,  // ring position of the first UW symbol
+    input  logic        [      1:0] rotation_i,
+    input  logic                    qpsk_i,
+    input  logic        [UwLen-1:0] uw_i,
+    output logic                    busy_o,
+    output logic                    done_o,
+    output logic signed [EsnoW-1:0] esn0_o
+);
+
+  localparam int unsigned MfW = cbd_pkg::MfW;
+  localparam int unsigned Depth = (2 ** CtxW) * UwLen;  // every context index, so ctx and position form the address
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned RotW = MfW + 1;  // a rotated -32768
+  localparam int unsigned ProjW = RotW + 2;
+  localparam logic signed [9:0] Scale = 10'sd181;  // 1/sqrt(2) in Q8
+  localparam int unsigned ScaledW = ProjW + 8;
+  localparam int unsigned SumW = 24;
+  localparam int unsigned EnergyW = 38;
+  localparam int unsigned LogInW = 44;
+  localparam int unsigned LogW = $clog2(LogInW) + 8;
+  localparam int unsigned DiffW = LogW + 1;
+  localparam logic signed [10:0] DbScale = 11'sd771;  // 1/16 dB per 1/256 octave, in Q12
+  localparam int unsigned DbW = DiffW + 11;
+  localparam int unsigned DbShift = 12;
+  localparam int unsigned StepW = 7;
+
+  // Sequence steps: reads on even steps 0 to 62, each entry registered on the next step and
+  // summed over the two after it, then the square of Sa, the logarithms and the result
+  localparam logic [StepW-1:0] StepReadEnd = StepW'(2 * UwLen);
+  localparam logic [StepW-1:0] StepLastSum = StepReadEnd + 1;
+  localparam logic [StepW-1:0] StepSquare = StepLastSum + 1;
+  localparam logic [StepW-1:0] StepLogNum = StepLastSum + 2;
+  localparam logic [StepW-1:0] StepLogDen = StepLastSum + 3;
+  localparam logic [StepW-1:0] StepResult = StepLastSum + 4;
+
+  if (!Cfg.enable_esn0) begin : g_build_error
+    $error("cbd_esn0: instantiated in a build without the estimator");
+  end
+
+  // SEQUENCE STATE
+
+  logic                      busy_q;
+  logic        [  StepW-1:0] step_q;
+  logic        [   CtxW-1:0] ctx_q;
+  logic        [   PosW-1:0] oldest_q;
+  logic        [        1:0] rotation_q;
+  logic                      qpsk_q;
+  logic        [  UwLen-1:0] uw_q;
+  logic signed [   SumW-1:0] sum_q;  // Sa
+  logic        [EnergyW-1:0] energy_q;  // E
+  logic        [ LogInW-1:0] num_q;
+  logic        [ LogInW-1:0] den_q;
+  logic        [   LogW-1:0] log_num_q;
+  logic        [   LogW-1:0] log_den_q;
+  logic signed [  EsnoW-1:0] esn0_q;
+  logic                      done_q;
+
+  logic                      step_odd;
+  logic        [   PosW-1:0] entry;  // entry read on this step
+  logic        [   PosW-1:0] sum_entry;  // entry summed on this step
+  logic                      sum_i_step;
+  logic                      sum_q_step;
+  iq_t                       entry_q;
+  logic                      read;
+  logic        [  AddrW-1:0] read_addr;
+  iq_t                       ring_rdata;
+
+  assign step_odd   = step_q[0];
+  assign entry      = step_q[PosW:1];
+  assign sum_entry  = entry - 1'b1;
+  assign read       = busy_q && !step_odd && (step_q < StepReadEnd);
+  assign sum_i_step = !step_odd && (step_q != '0) && (step_q <= StepReadEnd);
+  assign sum_q_step = step_odd && (step_q > 1) && (step_q <= StepLastSum);
+  assign read_addr  = {ctx_q, oldest_q + entry};
+
+  // RING RAM
+
+  cbd_sram_1p #(
+      .Depth(Depth),
+      .Width($bits(iq_t))
+  ) u_ring (
+      .clk_i  (clk_i),
+      .en_i   (write_i || read),
+      .we_i   (write_i),
+      .addr_i (write_i ? {write_ctx_i, write_pos_i} : read_addr),
+      .wdata_i(write_value_i),
+      .rdata_o(ring_rdata)
+  );
+
+  // PROJECTION ONTO THE UW
+
+  logic signed [   RotW-1:0] rot_i;
+  logic signed [   RotW-1:0] rot_q;
+  logic signed [  ProjW-1:0] proj;
+  logic signed [  ProjW-1:0] signed_proj;
+  logic signed [ScaledW-1:0] scaled;
+  logic signed [   SumW-1:0] term;  // p(i)
+  logic                      weight_negative;
+
+  always_comb begin
+    case (rotation_q)
+      2'd0: begin
+        rot_i = RotW'(entry_q.i);
+        rot_q = RotW'(entry_q.q);
+      end
+      2'd1: begin
+        rot_i = RotW'(entry_q.q);
+        rot_q = -RotW'(entry_q.i);
+      end
+      2'd2: begin
+        rot_i = -RotW'(entry_q.i);
+        rot_q = -RotW'(entry_q.q);
+      end
+      default: begin
+        rot_i = -RotW'(entry_q.q);
+        rot_q = RotW'(entry_q.i);
+      end
+    endcase
+  end
+
+  assign weight_negative = uw_q[PosW'(UwLen-1)-sum_entry];
+  assign proj = qpsk_q ? ProjW'(rot_i) + ProjW'(rot_q) : ProjW'(rot_i);
+  assign signed_proj = weight_negative ? -proj : proj;
+  assign scaled = ScaledW'(signed_proj) * ScaledW'(Scale);
+  assign term = qpsk_q ? SumW'(scaled >>> 8) : SumW'(signed_proj);
+
+  // SQUARER
+
+  // One squarer serves I and Q of the registered entry in turn, and Sa last
+  logic signed [  SumW-1:0] square_in;
+  logic        [LogInW-1:0] square;
+
+  always_comb begin
+    if (step_q == StepSquare) begin
+      square_in = sum_q;
+    end else if (step_odd) begin
+      square_in = SumW'(entry_q.q);
+    end else begin
+      square_in = SumW'(entry_q.i);
+    end
+  end
+
+  assign square = LogInW'(square_in * square_in);
+
+  // LOGARITHMS
+
+  logic        [ LogInW-1:0] log_in;
+  logic        [   LogW-1:0] log_out;
+  logic signed [EnergyW+5:0] den_full;  // 32 E - Sa^2
+  logic signed [  DiffW-1:0] log_diff;
+  logic signed [    DbW-1:0] db_scaled;
+  logic signed [    DbW-1:0] db_rounded;
+
+  assign log_in = (step_q == StepLogNum) ? num_q : den_q;
+
+  cbd_log2 #(
+      .InW(LogInW)
+  ) u_log2 (
+      .x_i  (log_in),
+      .log_o(log_out)
+  );
+
+  assign den_full   = $signed({1'b0, energy_q, 5'b0}) - $signed(num_q);
+  assign log_diff   = $signed({1'b0, log_num_q}) - $signed({1'b0, log_den_q});
+  assign db_scaled  = DbW'(log_diff) * DbW'(DbScale);
+  assign db_rounded = (db_scaled + DbW'(2 ** (DbShift - 1))) >>> DbShift;
+
+  function automatic logic signed [EsnoW-1:0] saturate(logic signed [DbW-1:0] value);
+    if (value > DbW'(2 ** (EsnoW - 1) - 1)) begin
+      return {1'b0, {(EsnoW - 1) {1'b1}}};
+    end else if (value < -DbW'(2 ** (EsnoW - 1))) begin
+      return {1'b1, {(EsnoW - 1) {1'b0}}};
+    end
+    return EsnoW'(value);
+  endfunction
+
+  // SEQUENCE
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q     <= 1'b0;
+      step_q     <= '0;
+      ctx_q      <= '0;
+      oldest_q   <= '0;
+      rotation_q <= '0;
+      qpsk_q     <= 1'b0;
+      uw_q       <= '0;
+      sum_q      <= '0;
+      energy_q   <= '0;
+      entry_q    <= '0;
+      num_q      <= '0;
+      den_q      <= '0;
+      log_num_q  <= '0;
+      log_den_q  <= '0;
+      esn0_q     <= '0;
+      done_q     <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+
+      if (start_i && !busy_q) begin
+        busy_q     <= 1'b1;
+        step_q     <= '0;
+        ctx_q      <= start_ctx_i;
+        oldest_q   <= oldest_pos_i;
+        rotation_q <= rotation_i;
+        qpsk_q     <= qpsk_i;
+        uw_q       <= uw_i;
+        sum_q      <= '0;
+        energy_q   <= '0;
+      end else if (busy_q) begin
+        step_q <= step_q + 1'b1;
+
+        // Entry sums
+        if (step_odd) begin
+          entry_q <= ring_rdata;
+        end
+        if (sum_i_step) begin
+          sum_q    <= sum_q + term;
+          energy_q <= energy_q + EnergyW'(square);
+        end
+        if (sum_q_step) begin
+          energy_q <= energy_q + EnergyW'(square);
+        end
+
+        // Result
+        if (step_q == StepSquare) begin
+          num_q <= square;
+        end
+        if (step_q == StepLogNum) begin
+          log_num_q <= log_out;
+          den_q     <= (den_full > 0) ? den_full : LogInW'(1);
+        end
+        if (step_q == StepLogDen) begin
+          log_den_q <= log_out;
+        end
+        if (step_q == StepResult) begin
+          esn0_q <= saturate(db_rounded);
+          done_q <= 1'b1;
+          busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign busy_o = busy_q;
+  assign done_o = done_q;
+  assign esn0_o = esn0_q;
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); write_while_busy_a :
+  assert property (!(write_i && busy_q))
+  else $error("cbd_esn0: ring write during an estimate");
+
+  start_while_busy_a :
+  assert property (!(start_i && busy_q))
+  else $error("cbd_esn0: start during an estimate");
+
+  // Sa and E stay far inside their widths, so the square of Sa and 32 E fit the logarithm input.
+  sum_range_a :
+  assert property (busy_q |-> (sum_q < SumW'(2 ** 22)) && (sum_q > -SumW'(2 ** 22)))
+  else $error("cbd_esn0: Sa %0d out of range", sum_q);
+
+  energy_range_a :
+  assert property (busy_q |-> energy_q <= EnergyW'(2) ** 36)
+  else $error("cbd_esn0: E %0d out of range", energy_q);
+
+  done_pulse_a :
+  assert property (done_q |=> !done_q)
+  else $error("cbd_esn0: done held for two cycles");
+`endif
+
+endmodule

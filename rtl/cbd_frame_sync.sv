@@ -1,0 +1,722 @@
+// Frame synchronizer: UW search, pilot tracking, end of burst and soft values of every context.
+
+module cbd_frame_sync #(
+    parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
+    parameter type back_beat_t = cbd_pkg::back_beat_t,
+    parameter type iq_t = cbd_pkg::iq_t,
+    parameter type rec_write_t = cbd_pkg::rec_write_t,
+    parameter type header_t = cbd_pkg::header_t,
+    localparam int unsigned CtxW = cbd_pkg::CtxW
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni, // also disables the assertions
+    // verilator lint_on SYNCASYNCNET
+
+    // BEATS FROM THE BACK STAGE
+    input  logic       beat_valid_i,
+    output logic       beat_ready_o,
+    input  back_beat_t beat_i,
+
+    // UW LOCK TO THE BACK STAGE
+    output logic            lock_o,
+    output logic [CtxW-1:0] lock_ctx_o,
+
+    // SCHEDULER
+    output logic            retire_o,
+    output logic [CtxW-1:0] retire_ctx_o,
+    output logic            finishing_o,
+    output logic [CtxW-1:0] finishing_ctx_o,
+
+    // RECORD UNIT
+    output logic                  init_o,
+    output logic       [CtxW-1:0] init_ctx_o,
+    output logic                  rec_write_o,
+    output rec_write_t            rec_write_data_o,
+    output logic                  finish_valid_o,
+    input  logic                  finish_ready_i,
+    output header_t               finish_o,
+
+    output logic slip_o,
+    output logic busy_o
+);
+
+  localparam int unsigned NumContexts = Cfg.num_contexts;
+  localparam bit QpskOn = Cfg.enable_qpsk;
+  localparam bit EsnoOn = Cfg.enable_esn0;
+  localparam int unsigned MfW = cbd_pkg::MfW;
+  localparam int unsigned SoftW = cbd_pkg::SoftW;
+  localparam int unsigned PairW = 2 * SoftW;
+  localparam int unsigned PayloadW = cbd_pkg::PayloadW;
+  localparam int unsigned PhaseW = cbd_pkg::PhaseW;
+  localparam int unsigned EsnoW = cbd_pkg::EsnoW;
+  localparam int unsigned CountW = cbd_pkg::CountW;
+  localparam int unsigned SymbolW = cbd_pkg::SymbolW;
+  localparam int unsigned TsW = CountW + 8;  // timestamp in 1/256 sample
+  localparam int unsigned UwLen = 32;
+  localparam int unsigned PilotLen = 16;
+  localparam int unsigned PosW = $clog2(UwLen);
+  localparam int unsigned PilotPosW = $clog2(PilotLen);
+  localparam int unsigned BlockW = 8;  // 256 data symbols between pilot blocks
+  localparam int SoftMax = 7;
+  localparam int unsigned SoftShift = 10;
+  localparam int unsigned SumW = 9;  // 32 soft values of at most 7
+  localparam int unsigned CorrW = 11;  // sums of two, and thresholds up to 382
+  localparam int unsigned WordW = 64;
+  localparam int unsigned Words = 8;
+  localparam int unsigned WordIdxW = $clog2(Words);
+  localparam int unsigned StateDepth = (2 ** CtxW) * Words;  // every context index
+  localparam int unsigned StateAddrW = $clog2(StateDepth);
+  localparam int unsigned SlipMax = 255;
+
+  // Timestamp constants: UW start offsets in MF samples (Q16.16) and filter delays in 1/256 sample
+  localparam logic [31:0] UwSpan = 124 << 16;
+  localparam logic [31:0] UwSpanOqpsk = 128 << 16;
+  localparam int unsigned TsOffsetW = 29;  // tau_uw >> 5 less the delay
+  localparam logic [TsOffsetW-1:0] Delay4800 = 19584;
+  localparam logic [TsOffsetW-1:0] Delay2400 = 34944;
+
+  // TYPES
+
+  // Per-context state, eight RAM words. Word w is bits 64 w + 63 to 64 w.
+  typedef struct packed {
+    // Word 7
+    logic [7:0]                  loss_thr;
+    logic [11:0]                 uw_limit;
+    logic [PayloadW-1:0]         payload_len;
+    cbd_pkg::mode_e              mode;
+    cbd_pkg::rate_e              rate;
+    logic [1:0]                  segment;
+    logic                        locked;
+    logic                        finished;
+    logic [1:0]                  rotation;
+    // Until lock {window full, ring position}, from lock on the rotation found at lock
+    logic [PosW:0]               search;
+    logic [PayloadW-1:0]         data_count;
+    logic                        in_pilot;
+    logic [PilotPosW-1:0]        pilot_pos;
+    // Word 6
+    logic [UwLen-1:0]            uw;
+    logic [PilotLen-1:0]         pilot;
+    logic [7:0]                  uw_thr;
+    logic [7:0]                  pilot_thr;
+    // Words 5 and 4
+    logic [PhaseW-1:0]           freq;
+    logic signed [EsnoW-1:0]     esn0;
+    logic [7:0]                  slips;
+    logic [TsW-1:0]              timestamp;    // 256 S0 until lock
+    // Words 3 to 0
+    logic [UwLen-1:0][PairW-1:0] window;       // soft pairs {Q, I}, newest in entry 0
+  } ctx_state_t;
+
+  typedef enum logic [3:0] {
+    StIdle      = 4'd0,
+    StLoad      = 4'd1,
+    StRun       = 4'd2,
+    StSymbol    = 4'd3,
+    StCorrelate = 4'd4,
+    StDecide    = 4'd5,
+    StEsno      = 4'd6,
+    StJobEnd    = 4'd7,
+    StOverrun   = 4'd8,
+    StFinish    = 4'd9,
+    StStore     = 4'd10
+  } state_e;
+
+  // ARITHMETIC
+
+  function automatic logic signed [SoftW-1:0] quantize(logic signed [MfW-1:0] value);
+    logic signed [MfW:0] rounded;
+    rounded = ((MfW + 1)'(value) + (MfW + 1)'(2 ** (SoftShift - 1))) >>> SoftShift;
+    if (rounded > (MfW + 1)'(SoftMax)) begin
+      return SoftW'(SoftMax);
+    end else if (rounded < -(MfW + 1)'(SoftMax)) begin
+      return -SoftW'(SoftMax);
+    end
+    return SoftW'(rounded);
+  endfunction
+
+  // rot(r) of a pair {Q, I}: (I, Q), (Q, -I), (-I, -Q), (-Q, I)
+  function automatic logic [PairW-1:0] rotate(logic [1:0] r, logic [PairW-1:0] value);
+    logic signed [SoftW-1:0] i;
+    logic signed [SoftW-1:0] q;
+    i = value[SoftW-1:0];
+    q = value[PairW-1:SoftW];
+    case (r)
+      2'd0: return {q, i};
+      2'd1: return {-i, q};
+      2'd2: return {-q, -i};
+      default: return {i, -q};
+    endcase
+  endfunction
+
+  function automatic logic signed [CorrW-1:0] scaled_thr(logic [7:0] thr, logic two_components);
+    return two_components ? CorrW'(thr) + CorrW'(thr >> 1) : CorrW'(thr);
+  endfunction
+
+  // STATE
+
+  state_e                          state_q;
+  state_e                          state_d;
+  ctx_state_t                      st_q;
+  ctx_state_t                      st_d;
+  back_beat_t                      beat_q;
+  logic             [    CtxW-1:0] ctx_q;
+  logic             [  WordIdxW:0] step_q;  // load and store word counter
+  logic             [  WordIdxW:0] step_d;
+  cbd_pkg::status_e                status_q;
+  cbd_pkg::status_e                status_d;
+  logic                            end_pending_q;  // burst ended in this job
+  logic                            end_pending_d;
+  logic                            init_pending_q;
+  logic                            init_pending_d;
+  logic                            retire_pending_q;  // token handled, retire after the write-back
+  logic                            retire_pending_d;
+  logic             [WordIdxW-1:0] load_word;
+  logic signed      [    SumW-1:0] sum_i_q;
+  logic signed      [    SumW-1:0] sum_q_q;
+
+  logic                            lock_d;
+  logic                            slip_d;
+  logic                            retire_d;
+  logic                            finishing_d;
+  logic                            init_d;
+  logic                            rec_write_d;
+  rec_write_t                      rec_write_data_d;
+  logic                            lock_q;
+  logic                            slip_q;
+  logic                            retire_q;
+  logic                            finishing_q;
+  logic                            init_q;
+  logic                            rec_write_q;
+  rec_write_t                      rec_write_data_q;
+
+  logic                            beat_take;
+  logic                            qpsk;
+  logic                            oqpsk;
+
+  assign qpsk  = QpskOn && (st_q.mode != cbd_pkg::ModeBpsk);
+  assign oqpsk = QpskOn && (st_q.mode == cbd_pkg::ModeOqpsk);
+
+  // CONTEXT STATE RAM
+
+  logic                  ram_en;
+  logic                  ram_we;
+  logic [StateAddrW-1:0] ram_addr;
+  logic [     WordW-1:0] ram_wdata;
+  logic [     WordW-1:0] ram_rdata;
+
+  assign ram_en    = (state_q == StLoad && !step_q[WordIdxW]) || state_q == StStore;
+  assign ram_we    = (state_q == StStore);
+  assign ram_addr  = {ctx_q, step_q[WordIdxW-1:0]};
+  assign ram_wdata = st_q[step_q[WordIdxW-1:0]*WordW+:WordW];
+
+  cbd_sram_1p #(
+      .Depth(StateDepth),
+      .Width(WordW)
+  ) u_state_ram (
+      .clk_i  (clk_i),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // SOFT VALUES OF THE CURRENT SYMBOL
+
+  logic [PairW-1:0] pair;
+  logic [PairW-1:0] pair_rotated;
+
+  assign pair = {quantize(beat_q.value.q), quantize(beat_q.value.i)};
+  assign pair_rotated = rotate(st_q.rotation, pair);
+
+  // CORRELATOR
+
+  // The UW takes the whole window and a pilot block its newest 16 pairs. Pattern bits map to
+  // window entries directly, because bit 0 of either pattern is the newest symbol.
+  logic [UwLen-1:0] pattern;
+  logic [UwLen-1:0] pattern_mask;
+  logic signed [SumW-1:0] sum_i;
+  logic signed [SumW-1:0] sum_q;
+
+  assign pattern      = st_q.locked ? UwLen'(st_q.pilot) : st_q.uw;
+  assign pattern_mask = st_q.locked ? UwLen'({PilotLen{1'b1}}) : '1;
+
+  always_comb begin
+    sum_i = '0;
+    sum_q = '0;
+    for (int unsigned p = 0; p < UwLen; p++) begin
+      logic signed [SoftW-1:0] soft_i;
+      logic signed [SoftW-1:0] soft_q;
+      soft_i = st_q.window[p][SoftW-1:0];
+      soft_q = st_q.window[p][PairW-1:SoftW];
+      if (pattern_mask[p]) begin
+        if (pattern[p]) begin
+          sum_i = sum_i - SumW'(soft_i);
+          sum_q = sum_q - SumW'(soft_q);
+        end else begin
+          sum_i = sum_i + SumW'(soft_i);
+          sum_q = sum_q + SumW'(soft_q);
+        end
+      end
+    end
+  end
+
+  // c(r) at the four rotations, absolute and relative to the current R
+  logic signed [CorrW-1:0] corr_abs[4];
+  logic signed [CorrW-1:0] corr_rel[4];
+  logic signed [CorrW-1:0] corr_best;
+  logic [1:0] best;
+  logic uw_found;
+
+  assign uw_found = (corr_best >= scaled_thr(st_q.uw_thr, qpsk));
+
+  always_comb begin
+    logic signed [CorrW-1:0] a;
+    logic signed [CorrW-1:0] b;
+    a = CorrW'(sum_i_q);
+    b = CorrW'(sum_q_q);
+    if (qpsk) begin
+      corr_abs[0] = a + b;
+      corr_abs[1] = b - a;
+      corr_abs[2] = -a - b;
+      corr_abs[3] = a - b;
+    end else begin
+      corr_abs[0] = a;
+      corr_abs[1] = b;
+      corr_abs[2] = -a;
+      corr_abs[3] = -b;
+    end
+    for (int unsigned r = 0; r < 4; r++) begin
+      corr_rel[r] = st_q.locked ? corr_abs[2'(r+st_q.rotation)] : corr_abs[r];
+    end
+    best = 2'd0;
+    corr_best = corr_rel[0];
+    for (int unsigned r = 1; r < 4; r++) begin
+      if (corr_rel[r] > corr_best) begin
+        best = 2'(r);
+        corr_best = corr_rel[r];
+      end
+    end
+  end
+
+  // TIMESTAMP AT LOCK
+
+  // The offset from 256 S0 is formed in the correlate cycle, so the lock cycle has one adder
+  logic        [         31:0] tau_uw;
+  logic        [TsOffsetW-1:0] tau_scaled;  // in 1/256 sample
+  logic        [TsOffsetW-1:0] delay;
+  logic signed [TsOffsetW-1:0] ts_offset;
+  logic signed [TsOffsetW-1:0] ts_offset_q;
+  logic        [      TsW-1:0] timestamp;
+
+  assign tau_uw = beat_q.tau - (oqpsk ? UwSpanOqpsk : UwSpan);
+  assign tau_scaled = (st_q.rate == cbd_pkg::Rate4800) ? TsOffsetW'(tau_uw >> 6) :
+      TsOffsetW'(tau_uw >> 5);
+  assign delay = (st_q.rate == cbd_pkg::Rate4800) ? Delay4800 : Delay2400;
+  assign ts_offset = tau_scaled - delay;
+  assign timestamp = st_q.timestamp + TsW'(ts_offset_q);
+
+  // ES/N0
+
+  logic esno_busy;
+  logic esno_done;
+  logic signed [EsnoW-1:0] esno_result;
+
+  if (EsnoOn) begin : g_esno
+    logic esno_write;
+    logic esno_start;
+
+    assign esno_write = (state_q == StSymbol) && !st_q.finished && !st_q.locked &&
+        (beat_q.index < SymbolW'(st_q.uw_limit));
+    assign esno_start = (state_q == StDecide) && !st_q.locked && uw_found;
+
+    cbd_esn0 #(
+        .Cfg (Cfg),
+        .iq_t(iq_t)
+    ) u_esn0 (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .write_i      (esno_write),
+        .write_ctx_i  (ctx_q),
+        .write_pos_i  (st_q.search[PosW-1:0]),
+        .write_value_i(beat_q.value),
+        .start_i      (esno_start),
+        .start_ctx_i  (ctx_q),
+        .oldest_pos_i (st_q.search[PosW-1:0]),
+        .rotation_i   (best),
+        .qpsk_i       (qpsk),
+        .uw_i         (st_q.uw),
+        .busy_o       (esno_busy),
+        .done_o       (esno_done),
+        .esn0_o       (esno_result)
+    );
+  end else begin : g_no_esno
+    assign esno_busy   = 1'b0;
+    assign esno_done   = 1'b1;
+    assign esno_result = '0;
+  end
+
+  // CONTROL
+
+  assign beat_take = beat_valid_i && beat_ready_o;
+  assign load_word = step_q[WordIdxW-1:0] - 1'b1;
+
+  always_comb begin
+    beat_ready_o = 1'b0;
+    if (state_q == StIdle) begin
+      beat_ready_o = 1'b1;
+    end else if (state_q == StRun) begin
+      // A token inside a job is left for the idle state, after the job is written back
+      beat_ready_o = !(beat_valid_i && beat_i.kind == cbd_pkg::BackToken);
+    end
+  end
+
+  always_comb begin
+    state_d          = state_q;
+    st_d             = st_q;
+    step_d           = step_q;
+    status_d         = status_q;
+    end_pending_d    = end_pending_q;
+    init_pending_d   = init_pending_q;
+    retire_pending_d = retire_pending_q;
+    lock_d           = 1'b0;
+    slip_d           = 1'b0;
+    retire_d         = 1'b0;
+    finishing_d      = 1'b0;
+    init_d           = 1'b0;
+    rec_write_d      = 1'b0;
+    rec_write_data_d = rec_write_data_q;
+
+    case (state_q)
+      StIdle: begin
+        end_pending_d    = 1'b0;
+        init_pending_d   = 1'b0;
+        retire_pending_d = 1'b0;
+        step_d           = '0;
+        if (beat_take) begin
+          if (beat_i.kind == cbd_pkg::BackToken && beat_i.tok.kind == cbd_pkg::TokInit) begin
+            st_d             = '0;
+            st_d.loss_thr    = beat_i.tok.cfg.loss_thr;
+            st_d.uw_limit    = beat_i.tok.cfg.uw_limit;
+            st_d.payload_len = beat_i.tok.cfg.payload_len;
+            st_d.mode        = beat_i.tok.cfg.mode;
+            st_d.rate        = beat_i.tok.cfg.rate;
+            st_d.segment     = beat_i.tok.cfg.segment;
+            st_d.uw          = beat_i.tok.cfg.uw;
+            st_d.pilot       = beat_i.tok.cfg.pilot;
+            st_d.uw_thr      = beat_i.tok.cfg.uw_thr;
+            st_d.pilot_thr   = beat_i.tok.cfg.pilot_thr;
+            st_d.freq        = beat_i.tok.freq;
+            st_d.timestamp   = {beat_i.tok.start, 8'd0};
+            init_pending_d   = 1'b1;
+            retire_pending_d = 1'b1;
+            state_d          = StStore;
+          end else begin
+            state_d = StLoad;
+          end
+        end
+      end
+
+      StLoad: begin
+        step_d = step_q + 1'b1;
+        if (step_q != '0) begin
+          st_d[load_word*WordW+:WordW] = ram_rdata;
+        end
+        if (step_q[WordIdxW]) begin
+          step_d = '0;
+          case (beat_q.kind)
+            cbd_pkg::BackSymbol: state_d = StSymbol;
+            cbd_pkg::BackJobEnd: state_d = StJobEnd;
+            default: begin
+              if (beat_q.tok.kind == cbd_pkg::TokJob && !beat_q.tok.void_job) begin
+                state_d = StRun;
+              end else begin
+                state_d = StOverrun;
+              end
+            end
+          endcase
+        end
+      end
+
+      StRun: begin
+        if (beat_valid_i && beat_i.kind == cbd_pkg::BackToken) begin
+          state_d = StStore;
+        end else if (beat_take) begin
+          state_d = (beat_i.kind == cbd_pkg::BackSymbol) ? StSymbol : StJobEnd;
+        end
+      end
+
+      StSymbol: begin
+        state_d = StRun;
+        if (!st_q.finished) begin
+          st_d.window = {st_q.window[UwLen-2:0], pair};
+          if (!st_q.locked) begin
+            if (beat_q.index >= SymbolW'(st_q.uw_limit)) begin
+              st_d.finished = 1'b1;
+              status_d      = cbd_pkg::StatusNoUw;
+              end_pending_d = 1'b1;
+            end else begin
+              st_d.search[PosW-1:0] = st_q.search[PosW-1:0] + 1'b1;
+              if (st_q.search[PosW-1:0] == PosW'(UwLen - 1)) begin
+                st_d.search[PosW] = 1'b1;
+              end
+              if (st_d.search[PosW]) begin
+                state_d = StCorrelate;
+              end
+            end
+          end else if (st_q.in_pilot) begin
+            st_d.pilot_pos = st_q.pilot_pos + 1'b1;
+            if (st_q.pilot_pos == PilotPosW'(PilotLen - 1)) begin
+              state_d = StCorrelate;
+            end
+          end else begin
+            rec_write_d = 1'b1;
+            rec_write_data_d.ctx = ctx_q;
+            rec_write_data_d.addr = st_q.data_count;
+            rec_write_data_d.data = qpsk ? pair_rotated : {SoftW'(0), pair_rotated[SoftW-1:0]};
+            st_d.data_count = st_q.data_count + 1'b1;
+            if (st_d.data_count == st_q.payload_len) begin
+              st_d.finished = 1'b1;
+              status_d      = cbd_pkg::StatusOk;
+              end_pending_d = 1'b1;
+            end else if (st_d.data_count[BlockW-1:0] == '0) begin
+              st_d.in_pilot  = 1'b1;
+              st_d.pilot_pos = '0;
+            end
+          end
+        end
+      end
+
+      StCorrelate: begin
+        state_d = StDecide;
+      end
+
+      StDecide: begin
+        state_d = StRun;
+        if (!st_q.locked) begin
+          if (uw_found) begin
+            st_d.locked    = 1'b1;
+            st_d.rotation  = best;
+            st_d.search    = (PosW + 1)'(best);
+            st_d.timestamp = timestamp;
+            lock_d         = 1'b1;
+            if (EsnoOn) begin
+              state_d = StEsno;
+            end
+          end
+        end else begin
+          st_d.in_pilot = 1'b0;
+          if (corr_best < scaled_thr(st_q.loss_thr, qpsk)) begin
+            st_d.finished = 1'b1;
+            status_d      = cbd_pkg::StatusLost;
+            end_pending_d = 1'b1;
+          end else if (best != 2'd0 && corr_best >= scaled_thr(st_q.pilot_thr, 1'b0)) begin
+            st_d.rotation = st_q.rotation + best;
+            if (st_q.slips != 8'(SlipMax)) begin
+              st_d.slips = st_q.slips + 1'b1;
+            end
+            slip_d = 1'b1;
+          end
+        end
+      end
+
+      StEsno: begin
+        if (esno_done) begin
+          st_d.esn0 = esno_result;
+          state_d   = StRun;
+        end
+      end
+
+      StJobEnd: begin
+        st_d.freq        = beat_q.freq;
+        retire_pending_d = 1'b1;
+        state_d          = end_pending_q ? StFinish : StStore;
+      end
+
+      StOverrun: begin
+        retire_pending_d = 1'b1;
+        if (!st_q.finished) begin
+          st_d.finished = 1'b1;
+          status_d      = cbd_pkg::StatusOverrun;
+          state_d       = StFinish;
+        end else begin
+          state_d = StStore;
+        end
+      end
+
+      StFinish: begin
+        if (finish_ready_i) begin
+          finishing_d = 1'b1;
+          state_d     = StStore;
+        end
+      end
+
+      StStore: begin
+        step_d = step_q + 1'b1;
+        if (step_q[WordIdxW-1:0] == '1) begin
+          step_d   = '0;
+          state_d  = StIdle;
+          retire_d = retire_pending_q;
+          init_d   = init_pending_q;
+        end
+      end
+
+      default: state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= StIdle;
+      st_q             <= '0;
+      beat_q           <= '0;
+      ctx_q            <= '0;
+      step_q           <= '0;
+      status_q         <= cbd_pkg::StatusOk;
+      end_pending_q    <= 1'b0;
+      init_pending_q   <= 1'b0;
+      retire_pending_q <= 1'b0;
+      sum_i_q          <= '0;
+      sum_q_q          <= '0;
+      ts_offset_q      <= '0;
+      lock_q           <= 1'b0;
+      slip_q           <= 1'b0;
+      retire_q         <= 1'b0;
+      finishing_q      <= 1'b0;
+      init_q           <= 1'b0;
+      rec_write_q      <= 1'b0;
+      rec_write_data_q <= '0;
+    end else begin
+      state_q          <= state_d;
+      st_q             <= st_d;
+      step_q           <= step_d;
+      status_q         <= status_d;
+      end_pending_q    <= end_pending_d;
+      init_pending_q   <= init_pending_d;
+      retire_pending_q <= retire_pending_d;
+      lock_q           <= lock_d;
+      slip_q           <= slip_d;
+      retire_q         <= retire_d;
+      finishing_q      <= finishing_d;
+      init_q           <= init_d;
+      rec_write_q      <= rec_write_d;
+      rec_write_data_q <= rec_write_data_d;
+      if (beat_take) begin
+        beat_q <= beat_i;
+        if (state_q == StIdle) begin
+          ctx_q <= beat_i.tok.ctx;
+        end
+      end
+      if (state_q == StCorrelate) begin
+        sum_i_q     <= sum_i;
+        sum_q_q     <= sum_q;
+        ts_offset_q <= ts_offset;
+      end
+    end
+  end
+
+  // OUTPUTS
+
+  always_comb begin
+    finish_o         = '0;
+    finish_o.status  = status_q;
+    finish_o.mode    = st_q.mode;
+    finish_o.rate    = st_q.rate;
+    finish_o.segment = st_q.segment;
+    finish_o.ctx     = ctx_q;
+    finish_o.symbols = (PayloadW + 1)'(st_q.data_count);
+    finish_o.slips   = st_q.slips;
+    finish_o.freq    = st_q.freq;
+    finish_o.esn0    = st_q.esn0;
+    if (st_q.locked) begin
+      finish_o.rotation  = st_q.search[1:0];
+      finish_o.timestamp = st_q.timestamp[TsW-1:8];
+      finish_o.fraction  = st_q.timestamp[7:0];
+    end
+  end
+
+  assign finish_valid_o   = (state_q == StFinish);
+  assign lock_o           = lock_q;
+  assign lock_ctx_o       = ctx_q;
+  assign slip_o           = slip_q;
+  assign retire_o         = retire_q;
+  assign retire_ctx_o     = ctx_q;
+  assign finishing_o      = finishing_q;
+  assign finishing_ctx_o  = ctx_q;
+  assign init_o           = init_q;
+  assign init_ctx_o       = ctx_q;
+  assign rec_write_o      = rec_write_q;
+  assign rec_write_data_o = rec_write_data_q;
+  assign busy_o           = (state_q != StIdle) || esno_busy;
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  if ($bits(ctx_state_t) != Words * WordW) begin : g_state_size_error
+    $error("cbd_frame_sync: context state is %0d bits, not %0d", $bits(ctx_state_t), Words * WordW);
+  end
+
+  beat_valid_held_a :
+  assert property (beat_valid_i && !beat_ready_o |=> beat_valid_i)
+  else $error("cbd_frame_sync: beat valid dropped before ready");
+
+  beat_stable_a :
+  assert property (beat_valid_i && !beat_ready_o |=> $stable(beat_i))
+  else $error("cbd_frame_sync: beat changed while waiting");
+
+  finish_valid_held_a :
+  assert property (finish_valid_o && !finish_ready_i |=> finish_valid_o)
+  else $error("cbd_frame_sync: finish valid dropped before ready");
+
+  finish_stable_a :
+  assert property (finish_valid_o && !finish_ready_i |=> $stable(finish_o))
+  else $error("cbd_frame_sync: finish changed while waiting");
+
+  job_beat_context_a :
+  assert property (state_q == StRun && beat_valid_i |-> beat_i.tok.ctx == ctx_q)
+  else $error("cbd_frame_sync: beat of context %0d inside a job of %0d", beat_i.tok.ctx, ctx_q);
+
+  no_token_in_job_a :
+  assert property (state_q == StRun && beat_valid_i |-> beat_i.kind != cbd_pkg::BackToken)
+  else $error("cbd_frame_sync: token of context %0d inside a job", beat_i.tok.ctx);
+
+  rec_write_range_a :
+  assert property (rec_write_q |-> rec_write_data_q.addr < PayloadW'(Cfg.max_payload))
+  else $error("cbd_frame_sync: soft value address %0d past the region", rec_write_data_q.addr);
+
+  payload_limit_a :
+  assert property (state_q == StSymbol |-> st_q.payload_len <= PayloadW'(Cfg.max_payload))
+  else $error("cbd_frame_sync: payload length %0d past %0d", st_q.payload_len, Cfg.max_payload);
+
+  esno_only_while_waiting_a :
+  assert property (esno_busy |-> state_q == StEsno)
+  else $error("cbd_frame_sync: Es/N0 estimate outside its wait state");
+
+  // One finish per context between inits
+  logic [NumContexts-1:0] finished_shadow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_shadow_q <= '0;
+    end else begin
+      if (finish_valid_o && finish_ready_i) begin
+        finished_shadow_q[ctx_q] <= 1'b1;
+      end
+      if (init_q) begin
+        finished_shadow_q[ctx_q] <= 1'b0;
+      end
+    end
+  end
+
+  one_finish_a :
+  assert property (finish_valid_o |-> !finished_shadow_q[ctx_q])
+  else $error("cbd_frame_sync: second finish for context %0d", ctx_q);
+`endif
+
+endmodule
