@@ -24,7 +24,7 @@ Unit                   Job                                                      
 =====================  ==============================================================  =========================================
 ``cbd_sample_ring``    input stream, 64-bit sample count, ring write, read arbiter      ring 8192 x 24 (1P 8192x32 macro)
 ``cbd_scanner``        Hann window, FFT, bin power, moving sum, floor, peak tests       FFT work 256 x 32, history 1024 x 32,
-                                                                                       moving sum and floor 256 x 72
+                                                                                       moving sum, floor and hot 256 x 74
 ``cbd_allocator``      segment lookup, tone table, confirmation, contexts, release     flops (48-entry tone table)
 ``cbd_scheduler``      read pointers, job issue, live edge, overrun, fetch             flops
 ``cbd_front``          DDS, mixer, decimate-by-4                                       decimator history 1024 x 32 (2P)
@@ -57,7 +57,7 @@ Band scanner
 
 Frame f covers samples 128 f to 128 f + 255. The cycle in which sample 128 f + 255 is written is the tick of frame f. The scanner processes frame f after its tick when the scanner enable was set at the tick. The settings used for frame f are those in the registers at the tick (a write in the tick cycle itself is not seen).
 
-If frame f has not started processing by the tick of frame f + 1, the scanner skips every frame up to the newest ticked one, counts one late event and restarts its learning period. This can only happen above the guaranteed scanner rate.
+If frame f has not started processing by the tick of frame f + 1, the scanner skips every frame up to the newest ticked one, counts one late event and restarts its learning period. A frame that starts in the cycle of the next tick is not late. This can only happen above the guaranteed scanner rate. A tick with the scanner enable clear also restarts the learning period, and a frame still pending at that tick counts as late.
 
 Window and FFT
 ~~~~~~~~~~~~~~
@@ -97,7 +97,7 @@ The shoulder on each side is the lower of the two neighbouring bins. A windowed 
 Floor freeze and update
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-For every bin, ``near[k]`` is true when any bin within k - 2 to k + 2 passes the alpha test in this frame. The alpha test, near and H are evaluated in every processed frame with the floor as it stands, which is zero after reset. The hot count ``H[k]`` (6 bits) becomes ``min(H[k] + 1, 63)`` when near and 0 otherwise. From L = 4 on, the floor is updated with ``F = F + ((S - F) >>> shift)``, using the floor shift setting and a signed difference, unless near is true and the new H is at most the freeze setting. A floor therefore stays frozen for at most the freeze setting (default 48 frames, the carrier, preamble and moving-sum tail of a 2,400-baud burst), so a steady interferer sinks into its own floor.
+For every bin, ``near[k]`` is true when any bin within k - 2 to k + 2 passes the alpha test in this frame. In frames with L below 4 the alpha test and near are false and H is set to 0. The hot count ``H[k]`` (6 bits) becomes ``min(H[k] + 1, 63)`` when near and 0 otherwise. From L = 4 on, the floor is updated with ``F = F + ((S - F) >>> shift)``, using the floor shift setting and a signed difference, unless near is true and the new H is at most the freeze setting. A floor therefore stays frozen for at most the freeze setting (default 48 frames, the carrier, preamble and moving-sum tail of a 2,400-baud burst), so a steady interferer sinks into its own floor.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -415,6 +415,6 @@ decimator history           1024 x 32     2P 1024x32
 matched-filter history      32 x 66 x 32  1P 2048x64
 scanner FFT work            256 x 32      1P 256x32
 scanner history             1024 x 32     1P 1024x32
-scanner sum and floor       256 x 72      flops or 1P 256x64 pairs
+scanner sum, floor and hot  256 x 74      1P 256x64 pairs
 context state               per unit      256 and 512-deep macros
 ==========================  ============  ======================
