@@ -9,7 +9,7 @@ SIM_RUN = $(SIM) $(SIM_FLAGS)
 sim_random_start = --two-state=random:$(SEED) $(foreach module,$(1),--two-state-module $(module))
 
 # Behavioural models of the SRAM macros, for builds with CBD_SRAM_MACROS
-SIM_SRAM_MODELS = +define+FUNCTIONAL -y $(SRAM_MODEL_DIR) +libext+.v $(addprefix -v ,$(SRAM_CORE_MODELS))
+SIM_SRAM_MODELS = +define+FUNCTIONAL -v $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v -v $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v -y $(SRAM_MODEL_DIR) +libext+.v $(addprefix -v ,$(SRAM_CORE_MODELS))
 
 # ELABORATION CHECK
 
