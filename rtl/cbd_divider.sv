@@ -7,7 +7,7 @@ module cbd_divider #(
 ) (
     input  logic                 clk_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic                 rst_ni,  // also disables the assertions
+    input  logic                 rst_ni,      // also disables the assertions
     // verilator lint_on SYNCASYNCNET
     input  logic                 start_i,
     input  logic [DividendW-1:0] dividend_i,
@@ -22,20 +22,20 @@ module cbd_divider #(
   localparam int unsigned HighW = DividendW - QuotientW;
   localparam int unsigned StepW = $clog2(QuotientW + 1);
 
-  logic [   HighW-1:0] dividend_high;
-  logic                overflow;
+  logic [    HighW-1:0] dividend_high;
+  logic                 overflow;
 
-  logic                busy_q;
-  logic                done_q;
-  logic                saturate_q;
-  logic [   StepW-1:0] steps_q;
-  logic [DivisorW-1:0] divisor_q;
-  logic [DivisorW-1:0] remainder_q;
+  logic                 busy_q;
+  logic                 done_q;
+  logic                 saturate_q;
+  logic [    StepW-1:0] steps_q;
+  logic [ DivisorW-1:0] divisor_q;
+  logic [ DivisorW-1:0] remainder_q;
   logic [QuotientW-1:0] shift_q;  // dividend bits still to enter, quotient bits behind them
 
-  logic [  DivisorW:0] partial;
-  logic [  DivisorW:0] trial;
-  logic                fits;
+  logic [   DivisorW:0] partial;
+  logic [   DivisorW:0] trial;
+  logic                 fits;
 
   if (QuotientW < 2 || HighW < 1 || HighW > DivisorW) begin : g_width_error
     $error("cbd_divider: widths need 2 <= QuotientW < DividendW <= QuotientW + DivisorW");
@@ -101,8 +101,9 @@ module cbd_divider #(
   else $error("cbd_divider: start_i is unknown");
 
   operands_known_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   start_i |-> !$isunknown({dividend_i, divisor_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !$isunknown(
+      {dividend_i, divisor_i}
+  ))
   else $error("cbd_divider: operands unknown at start");
 
   remainder_in_range_a :

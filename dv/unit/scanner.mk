@@ -1,0 +1,28 @@
+SCANNER_TESTS := tone-centre tone-between learning silence freeze late late-edge tones
+SCANNER_TARGETS := $(addprefix test-scanner-,$(SCANNER_TESTS))
+SCANNER_LIST = dv/unit/scanner/scanner.f
+DIVIDER_LIST = dv/unit/scanner/divider.f
+
+TESTS += $(SCANNER_TARGETS) test-divider
+
+# Noise alone still gives occasional peaks under the peak tests as specified, one to three in
+# 18 frames after learning on most seeds, so the check for none fails
+KNOWN_ISSUES += test-scanner-noise
+
+.PHONY: $(SCANNER_TARGETS) test-scanner-noise test-divider
+$(SCANNER_TARGETS) test-scanner-noise: test-scanner-%:
+	@mkdir -p $(BUILD)/scanner
+	$(SIM_RUN) -f $(SCANNER_LIST) --top tb_cbd_scanner +test=$* | tee $(BUILD)/scanner/$*.log
+
+test-divider:
+	@mkdir -p $(BUILD)/scanner
+	$(SIM_RUN) -f $(DIVIDER_LIST) --top tb_cbd_divider | tee $(BUILD)/scanner/divider.log
+
+# Macro build: the RAM macro models and the clock-gate cell. It needs the standard-cell models
+# beside SIM_SRAM_MODELS, which do not yet list them, so the run stops at elaboration.
+KNOWN_ISSUES += test-scanner-macros
+
+.PHONY: test-scanner-macros
+test-scanner-macros:
+	@mkdir -p $(BUILD)/scanner
+	$(SIM_RUN) +define+CBD_SRAM_MACROS $(SIM_SRAM_MODELS) -f $(SCANNER_LIST) --top tb_cbd_scanner +test=tones | tee $(BUILD)/scanner/macros.log

@@ -1,0 +1,2 @@
+rtl/cbd_divider.sv
+dv/unit/scanner/tb_cbd_divider.sv

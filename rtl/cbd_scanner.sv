@@ -1,0 +1,389 @@
+// Band scanner: a windowed 256-point FFT every 128 samples and the peak tests on its bins.
+
+module cbd_scanner #(
+    parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
+    parameter type req_t = cbd_pkg::ring_req_t,
+    parameter type rsp_t = cbd_pkg::ring_rsp_t,
+    parameter type scan_cfg_t = cbd_pkg::scan_cfg_t,
+    parameter type peak_t = cbd_pkg::peak_t,
+    parameter int unsigned PeakDepth = 4
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,    // also disables the assertions
+    // verilator lint_on SYNCASYNCNET
+    input logic test_en_i,
+
+    // Sample count and frame tick of the ring
+    input logic [cbd_pkg::CountW-1:0] count_i,
+    input logic                       tick_i,
+
+    // Register values, taken at the tick
+    input logic      enable_i,
+    input scan_cfg_t cfg_i,
+
+    // Frame sample reads
+    output logic ring_req_valid_o,
+    input  logic ring_req_ready_i,
+    output req_t ring_req_o,
+    input  logic ring_rsp_valid_i,
+    input  rsp_t ring_rsp_i,
+
+    // Peaks and frame markers
+    output logic  peak_valid_o,
+    input  logic  peak_ready_i,
+    output peak_t peak_o,
+
+    // Status and counter events
+    output logic learning_o,
+    output logic peak_event_o,
+    output logic frame_event_o,
+    output logic late_event_o,
+
+    // Bin pass observation for the unit testbench, left open in the block
+    output logic                              obs_valid_o,
+    output logic        [cbd_pkg::FrameW-1:0] obs_frame_o,
+    output logic        [                7:0] obs_learn_o,
+    output logic        [                7:0] obs_bin_o,
+    output logic signed [               15:0] obs_xr_o,
+    output logic signed [               15:0] obs_xi_o,
+    output logic        [               31:0] obs_power_o,
+    output logic        [cbd_pkg::PowerW-1:0] obs_sum_o,
+    output logic        [cbd_pkg::PowerW-1:0] obs_floor_o,
+    output logic        [                5:0] obs_hot_o,
+    output logic                              obs_alpha_o,
+    output logic                              obs_near_o,
+    output logic                              obs_peak_o,
+    output logic signed [ cbd_pkg::ToneW-1:0] obs_tone_o
+);
+
+  import cbd_pkg::*;
+
+  localparam int unsigned FrameStepW = 7;  // a frame starts every 128 samples
+  localparam int unsigned FrameLength = 256;
+  localparam int unsigned FrameNumberW = CountW - FrameStepW;
+  localparam int unsigned LearnW = 8;
+  localparam int unsigned MinLearn = 4;
+  localparam int unsigned OperandW = 17;
+  localparam int unsigned ProductW = 34;
+  localparam int unsigned Points = 256;
+  localparam int unsigned WordW = 32;
+  localparam int unsigned PeakPtrW = $clog2(PeakDepth);
+  localparam int unsigned PeakCountW = PeakPtrW + 1;
+
+  // FRAME CONTROL, FREE-RUNNING CLOCK
+
+  // A ticked frame waits in pending until the engine is free. If the next tick finds it still
+  // waiting, it is dropped as late and the learning period starts again.
+  logic                         pending_q;
+  logic      [FrameNumberW-1:0] pending_frame_q;
+  scan_cfg_t                    snapshot_q;
+  logic      [      LearnW-1:0] learn_q;  // L of the next frame
+  logic      [             1:0] slot_q;  // history slot of the next frame
+  logic                         busy_q;
+  logic                         start;
+  logic                         late;
+  logic                         engine_done;
+
+  assign start = pending_q && !busy_q;
+  assign late  = tick_i && pending_q && !start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q       <= 1'b0;
+      pending_frame_q <= '0;
+      snapshot_q      <= '0;
+      learn_q         <= '0;
+      slot_q          <= '0;
+      busy_q          <= 1'b0;
+    end else begin
+      if (start) begin
+        busy_q    <= 1'b1;
+        pending_q <= 1'b0;
+        learn_q   <= (&learn_q) ? learn_q : learn_q + 1'b1;
+        slot_q    <= slot_q + 1'b1;
+      end else if (engine_done) begin
+        busy_q <= 1'b0;
+      end
+      // A disabled tick clears the learning count, so setting the enable again restarts it
+      if (tick_i) begin
+        snapshot_q      <= cfg_i;
+        pending_q       <= enable_i;
+        pending_frame_q <= count_i[CountW-1:FrameStepW] - 1'b1;
+        if (late || !enable_i) begin
+          learn_q <= '0;
+        end
+      end
+    end
+  end
+
+  assign learning_o   = (learn_q < LearnW'(MinLearn)) || (learn_q < snapshot_q.learn_frames);
+  assign late_event_o = late;
+
+  // CLOCK GATE
+
+  logic clk_engine;
+  logic engine_enable;
+
+  // The engine clock runs from the start cycle to the end of the bin pass
+  assign engine_enable = busy_q || start;
+
+  cbd_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (engine_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_engine)
+  );
+
+  // ENGINE, GATED CLOCK
+
+  typedef enum logic [1:0] {
+    EngineIdle,
+    EngineFft,
+    EngineBins
+  } engine_e;  // the fourth code is unused
+
+  engine_e                      engine_q;
+  logic      [FrameNumberW-1:0] frame_q;
+  scan_cfg_t                    settings_q;
+  logic      [      LearnW-1:0] frame_learn_q;
+  logic      [             1:0] frame_slot_q;
+  logic                         fft_done;
+  logic                         bins_start;
+
+  assign bins_start = fft_done;
+
+  always_ff @(posedge clk_engine or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_q <= EngineIdle;
+    end else begin
+      unique case (engine_q)
+        EngineIdle: begin
+          if (start) begin
+            engine_q <= EngineFft;
+          end
+        end
+        EngineFft: begin
+          if (fft_done) begin
+            engine_q <= EngineBins;
+          end
+        end
+        EngineBins: begin
+          if (engine_done) begin
+            engine_q <= EngineIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_engine) begin
+    if (start) begin
+      frame_q       <= pending_frame_q;
+      settings_q    <= snapshot_q;
+      frame_learn_q <= learn_q;
+      frame_slot_q  <= slot_q;
+    end
+  end
+
+  // SHARED FFT RAM AND MULTIPLIER
+
+  logic                       fft_ram_en;
+  logic                       fft_ram_we;
+  logic        [         7:0] fft_ram_addr;
+  logic        [   WordW-1:0] fft_ram_wdata;
+  logic                       bins_ram_en;
+  logic        [         7:0] bins_ram_addr;
+  logic                       ram_en;
+  logic        [         7:0] ram_addr;
+  logic        [   WordW-1:0] ram_rdata;
+  logic signed [OperandW-1:0] fft_mul_a;
+  logic signed [OperandW-1:0] fft_mul_b;
+  logic signed [OperandW-1:0] bins_mul_a;
+  logic signed [OperandW-1:0] bins_mul_b;
+  logic signed [OperandW-1:0] mul_a;
+  logic signed [OperandW-1:0] mul_b;
+  logic signed [ProductW-1:0] mul_p;
+
+  assign ram_en   = fft_ram_en || bins_ram_en;
+  assign ram_addr = bins_ram_en ? bins_ram_addr : fft_ram_addr;
+
+  cbd_sram_1p #(
+      .Depth(Points),
+      .Width(WordW)
+  ) u_fft_ram (
+      .clk_i  (clk_engine),
+      .en_i   (ram_en),
+      .we_i   (fft_ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(fft_ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  assign mul_a = (engine_q == EngineBins) ? bins_mul_a : fft_mul_a;
+  assign mul_b = (engine_q == EngineBins) ? bins_mul_b : fft_mul_b;
+  assign mul_p = ProductW'(mul_a) * ProductW'(mul_b);
+
+  // FRONT HALF: READ, WINDOW, FFT
+
+  cbd_scanner_fft #(
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_fft (
+      .clk_i           (clk_engine),
+      .rst_ni          (rst_ni),
+      .start_i         (start),
+      .base_i          ({frame_q, FrameStepW'(0)}),
+      .done_o          (fft_done),
+      .ring_req_valid_o(ring_req_valid_o),
+      .ring_req_ready_i(ring_req_ready_i),
+      .ring_req_o      (ring_req_o),
+      .ring_rsp_valid_i(ring_rsp_valid_i),
+      .ring_rsp_i      (ring_rsp_i),
+      .ram_en_o        (fft_ram_en),
+      .ram_we_o        (fft_ram_we),
+      .ram_addr_o      (fft_ram_addr),
+      .ram_wdata_o     (fft_ram_wdata),
+      .ram_rdata_i     (ram_rdata),
+      .mul_a_o         (fft_mul_a),
+      .mul_b_o         (fft_mul_b),
+      .mul_p_i         (mul_p)
+  );
+
+  // BACK HALF: BIN PASS
+
+  logic  push_valid;
+  logic  push_ready;
+  peak_t push;
+
+  cbd_scanner_bins #(
+      .scan_cfg_t(scan_cfg_t),
+      .peak_t    (peak_t)
+  ) u_bins (
+      .clk_i       (clk_engine),
+      .rst_ni      (rst_ni),
+      .start_i     (bins_start),
+      .frame_i     (frame_q[FrameW-1:0]),
+      .learn_i     (frame_learn_q),
+      .slot_i      (frame_slot_q),
+      .cfg_i       (settings_q),
+      .done_o      (engine_done),
+      .ram_en_o    (bins_ram_en),
+      .ram_addr_o  (bins_ram_addr),
+      .ram_rdata_i (ram_rdata),
+      .mul_a_o     (bins_mul_a),
+      .mul_b_o     (bins_mul_b),
+      .mul_p_i     (mul_p),
+      .push_valid_o(push_valid),
+      .push_ready_i(push_ready),
+      .push_o      (push),
+      .obs_valid_o (obs_valid_o),
+      .obs_bin_o   (obs_bin_o),
+      .obs_xr_o    (obs_xr_o),
+      .obs_xi_o    (obs_xi_o),
+      .obs_power_o (obs_power_o),
+      .obs_sum_o   (obs_sum_o),
+      .obs_floor_o (obs_floor_o),
+      .obs_hot_o   (obs_hot_o),
+      .obs_alpha_o (obs_alpha_o),
+      .obs_near_o  (obs_near_o),
+      .obs_peak_o  (obs_peak_o),
+      .obs_tone_o  (obs_tone_o)
+  );
+
+  assign obs_frame_o   = frame_q[FrameW-1:0];
+  assign obs_learn_o   = frame_learn_q;
+  assign frame_event_o = engine_done;
+
+  // PEAK FIFO, FREE-RUNNING CLOCK
+
+  peak_t                  peak_fifo_q  [PeakDepth];
+  logic  [  PeakPtrW-1:0] peak_wr_q;
+  logic  [  PeakPtrW-1:0] peak_rd_q;
+  logic  [PeakCountW-1:0] peak_count_q;
+  logic                   push_fire;
+  logic                   pop_fire;
+
+  assign push_ready = peak_count_q < PeakCountW'(PeakDepth);
+  assign push_fire = push_valid && push_ready;
+  assign pop_fire = peak_valid_o && peak_ready_i;
+  assign peak_valid_o = peak_count_q != '0;
+  assign peak_o = peak_fifo_q[peak_rd_q];
+  assign peak_event_o = push_fire && !push.marker;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_wr_q    <= '0;
+      peak_rd_q    <= '0;
+      peak_count_q <= '0;
+    end else begin
+      if (push_fire) begin
+        peak_wr_q <= (peak_wr_q == PeakPtrW'(PeakDepth - 1)) ? '0 : peak_wr_q + 1'b1;
+      end
+      if (pop_fire) begin
+        peak_rd_q <= (peak_rd_q == PeakPtrW'(PeakDepth - 1)) ? '0 : peak_rd_q + 1'b1;
+      end
+      peak_count_q <= peak_count_q + PeakCountW'(push_fire) - PeakCountW'(pop_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_fire) begin
+      peak_fifo_q[peak_wr_q] <= push;
+    end
+  end
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  if (PeakDepth < 2 || Cfg.ring_depth < FrameLength) begin : g_param_error
+    $error("cbd_scanner: PeakDepth below 2 or ring shorter than a frame");
+  end
+
+  fifo_no_overflow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   push_fire |-> peak_count_q < PeakCountW'(PeakDepth))
+  else $error("cbd_scanner: peak FIFO overflow");
+
+  fifo_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) peak_count_q <= PeakCountW'(PeakDepth))
+  else $error("cbd_scanner: peak FIFO count past its depth");
+
+  fifo_no_underflow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_fire |-> peak_count_q != '0)
+  else $error("cbd_scanner: peak FIFO underflow");
+
+  peak_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   peak_valid_o && !peak_ready_i |=> peak_valid_o && $stable(
+      peak_o
+  ))
+  else $error("cbd_scanner: peak output dropped or changed while waiting");
+
+  frame_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start |-> count_i >= {pending_frame_q, FrameStepW'(0)} + CountW'(FrameLength))
+  else $error("cbd_scanner: frame %0d started before its last sample was written", pending_frame_q);
+
+  engine_clocked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) engine_q != EngineIdle |-> engine_enable)
+  else $error("cbd_scanner: engine busy with its clock gated");
+
+  late_at_tick_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late |-> tick_i && !start)
+  else $error("cbd_scanner: late event outside a tick");
+
+  inputs_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {tick_i, peak_ready_i, ring_req_ready_i, ring_rsp_valid_i}
+  ))
+  else $error("cbd_scanner: unknown control input");
+
+  settings_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !$isunknown(
+      {enable_i, cfg_i, count_i}
+  ))
+  else $error("cbd_scanner: unknown settings or count at the tick");
+`endif
+
+endmodule

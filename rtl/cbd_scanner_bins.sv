@@ -1,0 +1,516 @@
+// Scanner bin pass: power, moving sum, floor, peak tests and interpolation, in bin order.
+
+module cbd_scanner_bins #(
+    parameter type scan_cfg_t = cbd_pkg::scan_cfg_t,
+    parameter type peak_t = cbd_pkg::peak_t
+) (
+    input  logic                            clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input  logic                            rst_ni,   // also disables the assertions
+    // verilator lint_on SYNCASYNCNET
+    input  logic                            start_i,
+    input  logic      [cbd_pkg::FrameW-1:0] frame_i,
+    input  logic      [                7:0] learn_i,  // L of this frame
+    input  logic      [                1:0] slot_i,   // history slot of this frame
+    input  scan_cfg_t                       cfg_i,
+    output logic                            done_o,
+
+    // FFT work RAM, read only
+    output logic        ram_en_o,
+    output logic [ 7:0] ram_addr_o,
+    input  logic [31:0] ram_rdata_i,
+
+    // Shared multiplier
+    output logic signed [16:0] mul_a_o,
+    output logic signed [16:0] mul_b_o,
+    input  logic signed [33:0] mul_p_i,
+
+    // Peaks and frame markers
+    output logic  push_valid_o,
+    input  logic  push_ready_i,
+    output peak_t push_o,
+
+    // Observation, one beat per bin
+    output logic                              obs_valid_o,
+    output logic        [                7:0] obs_bin_o,
+    output logic signed [               15:0] obs_xr_o,
+    output logic signed [               15:0] obs_xi_o,
+    output logic        [               31:0] obs_power_o,
+    output logic        [cbd_pkg::PowerW-1:0] obs_sum_o,
+    output logic        [cbd_pkg::PowerW-1:0] obs_floor_o,
+    output logic        [                5:0] obs_hot_o,
+    output logic                              obs_alpha_o,
+    output logic                              obs_near_o,
+    output logic                              obs_peak_o,
+    output logic signed [ cbd_pkg::ToneW-1:0] obs_tone_o
+);
+
+  import cbd_pkg::*;
+
+  localparam int unsigned Points = 256;
+  localparam int unsigned BinW = $clog2(Points);
+  localparam int unsigned ValueW = 16;
+  localparam int unsigned OperandW = 17;
+  localparam int unsigned BinPowerW = 32;
+  localparam int unsigned HotW = 6;
+  localparam int unsigned LearnW = 8;
+  localparam int unsigned FactorW = 8;  // alpha and beta, unsigned Q4.4
+  localparam int unsigned FactorFracW = 4;
+  localparam int unsigned ScaledW = PowerW + FactorW;
+  localparam int unsigned DiffW = PowerW + 1;
+  localparam int unsigned DenW = PowerW + 2;
+  localparam int unsigned InterpFracW = 8;  // tone offset in 1/256 bin
+  localparam int unsigned QuotientW = 9;
+  localparam int unsigned HistoryDepth = 4 * Points;
+  localparam int unsigned MinLearn = 4;  // moving sum full, floor loaded
+
+  // A slot of four cycles per position. Positions 0 to 255 are bins 254, 255 and 0 to 253, so
+  // the window around bin 0 is complete early. Positions 256 to 259 replay bins 254, 255, 0 and
+  // 1 from saved entries to close the window around bins 252 to 255.
+  localparam int unsigned SlotW = 9;
+  localparam int unsigned Replays = 4;
+  localparam int unsigned ReadSlots = Points;
+  localparam int unsigned FirstReplaySlot = Points + 1;
+  localparam int unsigned LastPushSlot = Points + Replays;
+  localparam int unsigned FirstDecideSlot = 6;
+  localparam int unsigned LastSlot = LastPushSlot + 1;
+  localparam int unsigned WindowSize = 5;
+
+  typedef enum logic [1:0] {
+    BinsIdle,
+    BinsMark,
+    BinsSlots,
+    BinsDone
+  } state_e;
+
+  // Moving sum, floor and hot count of a bin
+  typedef struct packed {
+    logic [HotW-1:0]   hot;
+    logic [PowerW-1:0] floor;
+    logic [PowerW-1:0] sum;
+  } record_t;
+
+  typedef struct packed {
+    logic [BinW-1:0]          bin;
+    logic signed [ValueW-1:0] xr;
+    logic signed [ValueW-1:0] xi;
+    logic [BinPowerW-1:0]     power;
+    logic [PowerW-1:0]        sum;
+    logic [PowerW-1:0]        floor;     // before this frame's update
+    logic [HotW-1:0]          hot;       // before this frame's update
+    logic                     alpha;     // alpha test passed
+    logic [ScaledW-1:0]       shoulder;  // beta times the lower of this bin and the next
+  } entry_t;
+
+  state_e             state_q;
+  logic   [SlotW-1:0] slot_q;
+  logic   [      1:0] phase_q;
+  logic               advance;
+  logic               commit;
+  logic               read_active;
+  logic               write_history;
+  logic               push_active;
+  logic               replay;
+  logic               decide_active;
+  logic   [ BinW-1:0] read_bin;
+  logic               learned;
+  logic               floor_valid;
+
+  assign read_active = (state_q == BinsSlots) && (slot_q < SlotW'(ReadSlots));
+  assign write_history = (state_q == BinsSlots) && (slot_q >= SlotW'(1)) &&
+                         (slot_q <= SlotW'(ReadSlots));
+  assign push_active = (slot_q >= SlotW'(1)) && (slot_q <= SlotW'(LastPushSlot));
+  assign replay = slot_q >= SlotW'(FirstReplaySlot);
+  assign decide_active = (state_q == BinsSlots) && (slot_q >= SlotW'(FirstDecideSlot));
+  assign read_bin = slot_q[BinW-1:0] - BinW'(2);
+  assign floor_valid = learn_i >= LearnW'(MinLearn);
+  assign learned = floor_valid && (learn_i >= cfg_i.learn_frames);
+  assign advance = (phase_q != 2'd3) || commit;
+
+  // HISTORY AND SUM RAMS
+
+  localparam int unsigned HistoryAddrW = $clog2(HistoryDepth);
+  localparam int unsigned RecordW = $bits(record_t);
+
+  logic                       history_en;
+  logic                       history_we;
+  logic    [HistoryAddrW-1:0] history_addr;
+  logic    [   BinPowerW-1:0] history_rdata;
+  logic                       record_en;
+  logic                       record_we;
+  logic    [        BinW-1:0] record_addr;
+  record_t                    record_wdata;
+  record_t                    record_rdata;
+
+  entry_t                     window_q      [WindowSize];
+  logic    [   BinPowerW-1:0] hand_power_q;
+  logic    [        BinW-1:0] hand_bin_q;
+
+  cbd_sram_1p #(
+      .Depth(HistoryDepth),
+      .Width(BinPowerW)
+  ) u_history (
+      .clk_i  (clk_i),
+      .en_i   (history_en),
+      .we_i   (history_we),
+      .addr_i (history_addr),
+      .wdata_i(hand_power_q),
+      .rdata_o(history_rdata)
+  );
+
+  cbd_sram_1p #(
+      .Depth(Points),
+      .Width(RecordW)
+  ) u_record (
+      .clk_i  (clk_i),
+      .en_i   (record_en),
+      .we_i   (record_we),
+      .addr_i (record_addr),
+      .wdata_i(record_wdata),
+      .rdata_o(record_rdata)
+  );
+
+  // Reads in phase 0, writes in phase 2
+  assign history_en = (phase_q == 2'd0 && read_active) || (phase_q == 2'd2 && write_history);
+  assign history_we = phase_q == 2'd2;
+  assign history_addr = {slot_i, (phase_q == 2'd2) ? hand_bin_q : read_bin};
+  assign record_en = (phase_q == 2'd0 && read_active) || (phase_q == 2'd2 && decide_active);
+  assign record_we = phase_q == 2'd2;
+  assign record_addr = (phase_q == 2'd2) ? window_q[2].bin : read_bin;
+  assign ram_en_o = (phase_q == 2'd0) && read_active;
+  assign ram_addr_o = read_bin;
+
+  // STAGE 1: READ AND SQUARE
+
+  logic signed [   ValueW-1:0] read_xr_q;
+  logic signed [   ValueW-1:0] read_xi_q;
+  record_t                     read_record_q;
+  logic        [BinPowerW-1:0] read_oldest_q;
+  logic        [BinPowerW-1:0] square_q;
+  logic signed [   ValueW-1:0] hand_xr_q;
+  logic signed [   ValueW-1:0] hand_xi_q;
+  record_t                     hand_record_q;
+  logic        [BinPowerW-1:0] hand_oldest_q;
+
+  assign mul_a_o = (phase_q == 2'd3) ? OperandW'(read_xi_q) : OperandW'(read_xr_q);
+  assign mul_b_o = mul_a_o;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == BinsSlots) begin
+      if (phase_q == 2'd1) begin
+        read_xr_q     <= ram_rdata_i[ValueW-1:0];
+        read_xi_q     <= ram_rdata_i[2*ValueW-1:ValueW];
+        read_record_q <= record_rdata;
+        read_oldest_q <= history_rdata;
+      end
+      if (phase_q == 2'd2) begin
+        square_q <= BinPowerW'(mul_p_i);
+      end
+      if (phase_q == 2'd3 && advance) begin
+        hand_bin_q    <= read_bin;
+        hand_xr_q     <= read_xr_q;
+        hand_xi_q     <= read_xi_q;
+        hand_power_q  <= square_q + BinPowerW'(mul_p_i);
+        hand_record_q <= read_record_q;
+        hand_oldest_q <= read_oldest_q;
+      end
+    end
+  end
+
+  // STAGE 2: MOVING SUM AND ALPHA TEST
+
+  // The sum of the last four frames is kept as a running sum. After a restart the stored sum and
+  // the history slot hold stale values, which count as zero until four frames are in.
+  logic [ PowerW-1:0] prior_sum;
+  logic [ PowerW-1:0] oldest;
+  logic [ PowerW-1:0] new_sum;
+  logic [ PowerW-1:0] sum_q;
+  logic               alpha_q;
+  logic [FactorW-1:0] factor_a;
+  logic [ PowerW-1:0] factor_b;
+  logic [ScaledW-1:0] scaled;
+  logic [ScaledW-1:0] sixteen_sum;
+
+  assign prior_sum = (learn_i == '0) ? '0 : hand_record_q.sum;
+  assign oldest = floor_valid ? PowerW'(hand_oldest_q) : '0;
+  assign new_sum = prior_sum + PowerW'(hand_power_q) - oldest;
+  assign sixteen_sum = ScaledW'(sum_q) << FactorFracW;
+
+  // One multiplier for beta in phase 0 and alpha in phase 1
+  assign factor_a = (phase_q == 2'd0) ? cfg_i.beta : cfg_i.alpha;
+  assign factor_b = (phase_q == 2'd0) ?
+      ((window_q[0].sum < window_q[1].sum) ? window_q[0].sum : window_q[1].sum) :
+      hand_record_q.floor;
+  assign scaled = ScaledW'(factor_a) * ScaledW'(factor_b);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == BinsSlots) begin
+      if (phase_q == 2'd0) begin
+        sum_q <= new_sum;
+      end
+      if (phase_q == 2'd1) begin
+        alpha_q <= floor_valid && (sixteen_sum > scaled);
+      end
+    end
+  end
+
+  // STAGE 3: WINDOW OF FIVE BINS AND DECISION
+
+  entry_t                    saved_q                                     [Replays];
+  entry_t                    incoming;
+  entry_t                    moving;
+  entry_t                    center;
+  logic        [ScaledW-1:0] shoulder_q;  // for the bin after the center
+  logic        [ScaledW-1:0] center_scaled;
+  logic                      largest;
+  logic                      shoulders;
+  logic                      near;
+  logic        [   HotW-1:0] new_hot;
+  logic                      frozen;
+  logic signed [  DiffW-1:0] floor_diff;
+  logic signed [  DiffW-1:0] floor_step;
+  logic        [ PowerW-1:0] new_floor;
+  logic signed [  DiffW-1:0] slope;
+  logic        [   DenW-1:0] curvature;
+  logic                      peak_q;
+  logic                      near_q;
+  logic        [   HotW-1:0] hot_q;
+  logic        [ PowerW-1:0] floor_q;
+  logic                      slope_negative_q;
+  logic        [ PowerW-1:0] slope_magnitude_q;
+  logic        [   DenW-1:0] curvature_q;
+
+  always_comb begin
+    incoming = saved_q[2'(slot_q-SlotW'(FirstReplaySlot))];
+    if (!replay) begin
+      incoming.bin      = hand_bin_q;
+      incoming.xr       = hand_xr_q;
+      incoming.xi       = hand_xi_q;
+      incoming.power    = hand_power_q;
+      incoming.sum      = sum_q;
+      incoming.floor    = hand_record_q.floor;
+      incoming.hot      = hand_record_q.hot;
+      incoming.alpha    = alpha_q;
+      incoming.shoulder = '0;
+    end
+  end
+
+  // The entry after the center takes its shoulder product as it moves in
+  always_comb begin
+    moving = window_q[1];
+    moving.shoulder = shoulder_q;
+  end
+
+  // Window entries 0 to 4 are bins k + 2 down to k - 2 around the center k
+  assign center = window_q[2];
+  assign center_scaled = ScaledW'(center.sum) << FactorFracW;
+  assign largest = (center.sum > window_q[3].sum) && (center.sum >= window_q[1].sum);
+  assign shoulders = (center_scaled > window_q[4].shoulder) && (center_scaled > shoulder_q);
+  assign near = window_q[0].alpha || window_q[1].alpha || window_q[2].alpha ||
+                window_q[3].alpha || window_q[4].alpha;
+  assign new_hot = !near ? '0 : (&center.hot) ? center.hot : center.hot + 1'b1;
+  assign frozen = near && (LearnW'(new_hot) <= cfg_i.freeze_max);
+  assign floor_diff = DiffW'(center.sum) - DiffW'(center.floor);
+  assign floor_step = floor_diff >>> cfg_i.floor_shift;
+  assign new_floor = !floor_valid ? center.sum :
+                     frozen ? center.floor : PowerW'(DiffW'(center.floor) + floor_step);
+  assign slope = DiffW'(window_q[1].sum) - DiffW'(window_q[3].sum);
+  assign curvature = (DenW'(center.sum) << 2) - (DenW'(window_q[3].sum) << 1) -
+                     (DenW'(window_q[1].sum) << 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_q <= 1'b0;
+    end else if (state_q != BinsSlots) begin
+      peak_q <= 1'b0;
+    end else if (phase_q == 2'd1) begin
+      peak_q <= decide_active && learned && center.alpha && largest && shoulders;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == BinsSlots) begin
+      if (phase_q == 2'd0) begin
+        shoulder_q <= scaled;
+      end
+      if (phase_q == 2'd1) begin
+        near_q            <= near;
+        hot_q             <= new_hot;
+        floor_q           <= new_floor;
+        slope_negative_q  <= slope[DiffW-1];
+        slope_magnitude_q <= PowerW'(slope[DiffW-1] ? -slope : slope);
+        curvature_q       <= curvature;
+      end
+      if (phase_q == 2'd3 && advance) begin
+        window_q[0] <= incoming;
+        window_q[1] <= window_q[0];
+        window_q[2] <= moving;
+        window_q[3] <= window_q[2];
+        window_q[4] <= window_q[3];
+        if (slot_q <= SlotW'(Replays)) begin
+          saved_q[2'(slot_q-1'b1)] <= incoming;
+        end
+      end
+    end
+  end
+
+  assign record_wdata.sum   = center.sum;
+  assign record_wdata.floor = floor_q;
+  assign record_wdata.hot   = hot_q;
+
+  // INTERPOLATION
+
+  localparam int unsigned DividendW = PowerW + InterpFracW;
+  localparam int unsigned DivisorW = PowerW + 2;
+
+  logic                        divide_start;
+  logic                        divide_busy;
+  logic                        divide_done;
+  logic        [QuotientW-1:0] quotient;
+  logic signed [  QuotientW:0] offset;
+  logic signed [    ToneW-1:0] tone;
+
+  assign divide_start = decide_active && phase_q == 2'd2 && peak_q;
+
+  cbd_divider #(
+      .DividendW(DividendW),
+      .DivisorW (DivisorW),
+      .QuotientW(QuotientW)
+  ) u_divider (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (divide_start),
+      .dividend_i({slope_magnitude_q, InterpFracW'(0)}),
+      .divisor_i (curvature_q),
+      .busy_o    (divide_busy),
+      .done_o    (divide_done),
+      .quotient_o(quotient)
+  );
+
+  // The tone wraps in 16 bits, so an offset past bin -128 lands on the alias near bin +128
+  assign offset = slope_negative_q ? -$signed({1'b0, quotient}) : $signed({1'b0, quotient});
+  assign tone   = $signed({center.bin, InterpFracW'(0)}) + ToneW'(offset);
+
+  // PEAKS AND MARKERS
+
+  logic push_peak;
+
+  assign push_peak = (state_q == BinsSlots) && (phase_q == 2'd3) && peak_q && !divide_busy;
+  assign push_valid_o = (state_q == BinsMark) || push_peak;
+  assign push_o.marker = (state_q == BinsMark);
+  assign push_o.frame = frame_i;
+  assign push_o.tone = (state_q == BinsMark) ? '0 : tone;
+  assign push_o.power = (state_q == BinsMark) ? '0 : center.sum;
+  assign commit = !peak_q || (push_peak && push_ready_i);
+
+  // SEQUENCE
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= BinsIdle;
+      slot_q  <= '0;
+      phase_q <= '0;
+    end else begin
+      unique case (state_q)
+        BinsIdle: begin
+          if (start_i) begin
+            state_q <= BinsMark;
+          end
+        end
+        BinsMark: begin
+          slot_q  <= '0;
+          phase_q <= '0;
+          if (push_ready_i) begin
+            state_q <= BinsSlots;
+          end
+        end
+        BinsSlots: begin
+          if (advance) begin
+            phase_q <= phase_q + 1'b1;
+            if (phase_q == 2'd3) begin
+              slot_q <= slot_q + 1'b1;
+              if (slot_q == SlotW'(LastSlot)) begin
+                state_q <= BinsDone;
+              end
+            end
+          end
+        end
+        BinsDone: begin
+          state_q <= BinsIdle;
+        end
+      endcase
+    end
+  end
+
+  assign done_o = (state_q == BinsDone);
+
+  // OBSERVATION
+
+  assign obs_valid_o = decide_active && (phase_q == 2'd3) && commit;
+  assign obs_bin_o = center.bin;
+  assign obs_xr_o = center.xr;
+  assign obs_xi_o = center.xi;
+  assign obs_power_o = center.power;
+  assign obs_sum_o = center.sum;
+  assign obs_floor_o = floor_valid ? center.floor : '0;
+  assign obs_hot_o = hot_q;
+  assign obs_alpha_o = center.alpha;
+  assign obs_near_o = near_q;
+  assign obs_peak_o = peak_q;
+  assign obs_tone_o = peak_q ? tone : '0;
+
+  logic unused_bits;
+  assign unused_bits = ^{divide_done, center.shoulder, mul_p_i[OperandW*2-1:BinPowerW]};
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  logic            have_peak_q;
+  logic [BinW-1:0] last_peak_bin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      have_peak_q <= 1'b0;
+    end else if (state_q == BinsMark) begin
+      have_peak_q <= 1'b0;
+    end else if (push_peak && push_ready_i) begin
+      have_peak_q     <= 1'b1;
+      last_peak_bin_q <= center.bin;
+    end
+  end
+
+  peaks_in_bin_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   push_peak && have_peak_q |-> center.bin > last_peak_bin_q)
+  else $error("cbd_scanner_bins: peak at bin %0d after bin %0d", center.bin, last_peak_bin_q);
+
+  push_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   push_valid_o && !push_ready_i |=> push_valid_o && $stable(
+      push_o
+  ))
+  else $error("cbd_scanner_bins: push dropped or changed while waiting");
+
+  sum_not_negative_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == BinsSlots && phase_q == 2'd0 && push_active && !replay
+                   |-> (DiffW'(prior_sum) + DiffW'(hand_power_q)) >= DiffW'(oldest))
+  else $error("cbd_scanner_bins: moving sum below zero");
+
+  interpolation_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   divide_start |-> curvature_q != '0
+                   && (DenW'(slope_magnitude_q) << 1) <= curvature_q)
+  else $error("cbd_scanner_bins: interpolation slope past half the curvature");
+
+  start_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == BinsIdle)
+  else $error("cbd_scanner_bins: start while busy");
+
+  slot_bounds_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == BinsSlots |-> slot_q <= SlotW'(LastSlot))
+  else $error("cbd_scanner_bins: slot past the last one");
+`endif
+
+endmodule
