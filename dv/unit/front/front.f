@@ -1,0 +1,6 @@
+rtl/cbd_pkg.sv
+rtl/cbd_tables_pkg.sv
+rtl/cbd_sram_2p.sv
+rtl/cbd_front_lane.sv
+rtl/cbd_front.sv
+dv/unit/front/tb_cbd_front.sv
