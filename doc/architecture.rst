@@ -154,11 +154,11 @@ The invariant ``detections = records + drops + busy`` holds whenever no record i
 Scheduler and jobs
 ------------------
 
-Each busy context has a read offset (14 bits) from its start sample S0. Job n of a context covers samples ``S0 + 64 n`` to ``S0 + 64 n + 63``. A context is eligible when it is busy, has no job in flight, is not finishing, and ``write count >= S0 + 64 (n + 1)``. Eligible contexts are served round-robin from the one after the last served. The init token of a context goes into the job stream before its first job, and every token passes the stages in order. At most one job per context is in flight.
+Each busy context has a read offset (14 bits) that counts its issued jobs. Job n of a context covers samples ``S0 + 64 n`` to ``S0 + 64 n + 63``. A context is eligible when it is busy, has no job in flight, is not finishing, and ``write count >= S0 + 64 (n + 1)``. Eligible contexts are served round-robin from the one after the last served. The init token of a context goes into the job stream before its first job, and every token passes the stages in order. At most one job per context is in flight.
 
 A context is aborted when ``write count >= S0 + 64 n + 8192 - 64`` for its next job n, that is when its unread data would be overwritten within the next job's span. The abort token is issued once any token in flight for the context has retired, and it ends the burst with OVERRUN. The fetch also checks the ``lapped`` flag of every sample. A lapped sample voids the job: the stages drop all of its outputs and leave the context state as it was, and the burst ends with OVERRUN after the symbols of the previous job. Contexts that are finishing are not checked.
 
-A context reaches the live edge when, after a job retires, fewer than 64 unread samples remain. The write count then minus the write count at allocation is its catch-up figure, and its live bit is set.
+A context reaches the live edge when, after a job retires, fewer than 64 unread samples remain. The write count in the cycle the retire reaches the scheduler, minus the write count when the scheduler accepted the init token, is its catch-up figure, and its live bit is set. A burst that never reaches the live edge reports 0.
 
 Unit interfaces
 ---------------
@@ -185,10 +185,12 @@ frame sync, record unit        init of a context           context             p
 frame sync, record unit        finish with header fields   ``header_t``        valid/ready
 scheduler, record unit         catch-up per context        32 x 32 bits        level
 record unit, allocator, sched  release                     context             pulse
+scheduler, idle control        busy and in-flight sets     32 + 32 bits        level
+idle control, pipeline units   RAM enable                  1 bit               level
 units, registers               counter and irq events      bits                pulses
 =============================  ==========================  ==================  ===========================================
 
-Every beat from the back names its context in ``tok.ctx``. Frame sync sends a finishing pulse to the scheduler for every finish it sends, OVERRUN included. The front fetches a job's 64 samples into a job buffer before it mixes any of them, so it knows whether the job is void when it passes the job token on. A void job's token carries ``void_job`` and no data beats. Every token (init, job, abort) is retired by frame sync once it has been handled, and the scheduler keeps at most one token per context in flight, including init and abort tokens.
+Every beat from the front and from the back carries its job's token and names its context in ``tok.ctx``. Frame sync retires a context's token no later than it passes that context's finish to the record unit, so a context is never released with a token in flight. Frame sync sends a finishing pulse to the scheduler for every finish it sends, OVERRUN included. The front fetches a job's 64 samples into a job buffer before it mixes any of them, so it knows whether the job is void when it passes the job token on. A void job's token carries ``void_job`` and no data beats. Every token (init, job, abort) is retired by frame sync once it has been handled, and the scheduler keeps at most one token per context in flight, including init and abort tokens.
 
 Front
 -----
