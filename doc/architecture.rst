@@ -47,6 +47,17 @@ Conventions
 - Phases and angles are fractions of a turn. A DDS word of 2^32 is 76.8 kHz, and a tone in 1/256 bin is a DDS word of ``tone << 16``.
 - Constant tables are in ``rtl/cbd_tables_pkg.sv`` and ``dv/model/cbd_tables.h``. Both are written by ``scripts/gen_tables.py`` and are not edited by hand.
 
+Burst waveform
+--------------
+
+A burst is 128 carrier symbols, 32 alternating symbols, a 32-symbol unique word and up to 2,048 data symbols, shaped by a root-raised-cosine filter with roll-off 0.35. A 16-symbol pilot block follows every 256 data symbols, except after the last, so a burst is at most 2,352 symbols long. The payload length counts data symbols only.
+
+- s0 is 1 for BPSK and (1 + j)/sqrt(2) for QPSK and OQPSK. Carrier symbols are s0.
+- Alternating symbol i (from 0) is ``s0 * (-1)^(i+1)`` for BPSK and QPSK. For OQPSK only I alternates, ``((-1)^(i+1) + j)/sqrt(2)``, while Q stays at +1. With both parts alternating half a symbol apart, an OQPSK preamble would be a single tone at Rs/2, which carries no timing information that the carrier phase cannot absorb.
+- UW bit b maps to ``s0 * (1 - 2 b)``, bit 31 of ``UW`` first. Pilot bit b maps the same way, bit 15 of ``PILOT`` first.
+- Data bits map to ``1 - 2 b`` for BPSK, and in pairs (first bit on I) to ``((1 - 2 bI) + j (1 - 2 bQ))/sqrt(2)`` for QPSK and OQPSK. OQPSK delays Q by half a symbol throughout the burst.
+- Payloads are assumed scrambled. A long constant run of data, like an unbalanced pilot pattern, shows a spectral line that the scanner can take for a new carrier.
+
 Sample ring
 -----------
 
@@ -360,7 +371,7 @@ UW search
 
 For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The UW is found when ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK. The rotation R = best is fixed. Frame sync sends the lock pulse to the back before it retires the job that found the UW.
 
-OQPSK has one more ambiguity. Its alternating preamble is a single tone at Rs/2 (I and Q alternate half a symbol apart), so the timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then right but paired across symbols. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), a(n)). c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
+OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
 
 At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW. For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 
@@ -401,7 +412,7 @@ cycles per input sample, 32 contexts               344          336
 speed with all 32 backlogged                       2.42x        2.48x
 =================================================  ===========  ===========
 
-The frequency estimate adds 16 complex MACs per symbol during its window only. The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
+The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 709 cycles at 4,800 baud (three per burst) and 669 at 2,400. The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
 With confirmation the backlog at allocation is the four-frame window, the guard and C frames: 2,304 samples (30.0 ms) at 4,800 baud and 2,944 samples (38.3 ms) at 2,400. At 2.42 and 2.48 times real time it is cleared within 21 ms and 26 ms, inside the 40 ms target.
 
