@@ -60,6 +60,7 @@ static void expect(int h, int b, int mode, int s, double *ar, double *ai) {
     else { *ar = s0 * (1 - 2 * cbd_chan_burst_bit(h, b, 2 * d)); *ai = s0 * (1 - 2 * cbd_chan_burst_bit(h, b, 2 * d + 1)); return; }
   }
   *ar = sg * s0; *ai = mode ? sg * s0 : 0;
+  if (mode == 2 && s >= 128 && s < 160) *ai = s0;
 }
 
 static const char *MN[3] = {"BPSK", "QPSK", "OQPSK"};

@@ -166,7 +166,11 @@ int cbd_chan_add_burst(int h, int mode, int rate, long long start_sample,
   for (int i = 0; i < b->nbits; i++) b->bits[i] = (unsigned char)(xo_next(rs) >> 63);
 #define PUT(sg) (b->sre[k] = (sg) * s0, b->sim[k] = mode ? (sg) * s0 : 0, k++)
   for (int i = 0; i < 128; i++) PUT(1);
-  for (int i = 0; i < 32; i++) PUT((i & 1) ? 1 : -1);
+  for (int i = 0; i < 32; i++) {
+    /* OQPSK alternates I only, so its preamble is not a single tone */
+    b->sre[k] = ((i & 1) ? 1 : -1) * s0;
+    b->sim[k++] = mode == 2 ? s0 : mode ? ((i & 1) ? 1 : -1) * s0 : 0;
+  }
   for (int i = 0; i < 32; i++) PUT(1 - 2 * (int)((uwp >> (31 - i)) & 1));
   for (int d = 0; d < L; d++) {
     if (d && d % 256 == 0)
