@@ -82,7 +82,7 @@ module cbd_carrier #(
   localparam int unsigned CordicWorkW = 27;
   localparam int unsigned AngleW = 20;
   localparam int unsigned FitW = 23;  // R is scaled into this signed width
-  localparam int unsigned LagW = $clog2(Lags + 1);
+  localparam int unsigned LagW = $clog2(Lags);
   localparam logic [31:0] GainNumerator = 32'd3536390726;
   localparam int unsigned ScaleK = 7710;  // 4,800 baud, half of it at 2,400
 
@@ -287,7 +287,6 @@ module cbd_carrier #(
   est_state_e              est_state_q;
   iq_t                     v_q;
   logic       [  LagW-1:0] lag_q;
-  logic       [  LagW-1:0] lags_q;
 
   logic       [IndexW-3:0] symbol;
   logic       [IndexW-3:0] freq_offset;
@@ -303,24 +302,23 @@ module cbd_carrier #(
   assign on_symbol = w_valid_i && (w_index_i[1:0] == 2'b00);
   assign in_freq = on_symbol && (freq_offset < (IndexW - 2)'(Window));
   assign in_phase = on_symbol && (phase_offset < (IndexW - 2)'(PhaseSymbols));
-  assign past = recent_i[lag_q[LagW-2:0]];
+  assign past = recent_i[lag_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       est_state_q <= EstIdle;
       v_q         <= '0;
       lag_q       <= '0;
-      lags_q      <= '0;
     end else begin
       case (est_state_q)
+        // The first 16 symbols of the window only fill the delay line
         EstIdle: begin
           if (in_freq) begin
             v_q   <= w_i;
             lag_q <= '0;
-            if (freq_offset == '0) begin
+            if (freq_offset < (IndexW - 2)'(Lags)) begin
               est_state_q <= EstShift;
             end else begin
-              lags_q <= (freq_offset >= (IndexW - 2)'(Lags)) ? LagW'(Lags) : LagW'(freq_offset);
               est_state_q <= EstReal;
             end
           end
@@ -330,7 +328,7 @@ module cbd_carrier #(
         end
         EstImag: begin
           lag_q <= lag_q + 1'b1;
-          if (lag_q + 1'b1 == lags_q) begin
+          if (lag_q == LagW'(Lags - 1)) begin
             est_state_q <= EstShift;
           end else begin
             est_state_q <= EstReal;

@@ -1,10 +1,11 @@
-TESTS += test-back-4800 test-back-2400 test-back-no-qpsk test-back-random-ram
+TESTS += test-back-4800 test-back-2400 test-back-no-qpsk test-back-random-ram test-back-timing-stress
 KNOWN_ISSUES += test-back-freq-truth test-back-oqpsk-half
 
 BACK_OUT = $(BUILD)/back
 BACK_FILES = dv/unit/back/back.f
+BACK_HALF_OFFSETS = 0.4 0.5 0.55
 
-.PHONY: test-back-4800 test-back-2400 test-back-no-qpsk test-back-random-ram
+.PHONY: test-back-4800 test-back-2400 test-back-no-qpsk test-back-random-ram test-back-timing-stress
 .PHONY: test-back-freq-truth test-back-oqpsk-half
 
 test-back-4800:
@@ -28,12 +29,34 @@ test-back-random-ram:
 	$(SIM_RUN) $(call sim_random_start,cbd_sram_1p) -f $(BACK_FILES) --top tb_cbd_back +rate2400 \
 		| tee $(BACK_OUT)/$@.log
 
-# The estimate lands near 0.894 of the offset with the K of the architecture note
+# Timing gains far above the register values drive tau both ways
+test-back-timing-stress:
+	@mkdir -p $(BACK_OUT)
+	$(SIM_RUN) -f $(BACK_FILES) --top tb_cbd_back +timing_stress | tee $(BACK_OUT)/$@.log
+	$(SIM_RUN) -f $(BACK_FILES) --top tb_cbd_back +timing_stress +rate2400 \
+		| tee -a $(BACK_OUT)/$@.log
+
+# The estimate meets the truth at both rates, but the 4,800-baud run also holds the OQPSK burst that
+# misses its UW after the loops settle on the preamble tone
 test-back-freq-truth:
 	@mkdir -p $(BACK_OUT)
-	$(SIM_RUN) -f $(BACK_FILES) --top tb_cbd_back +freq_truth | tee $(BACK_OUT)/$@.log
+	@rm -f $(BACK_OUT)/$@.log
+	status=0; \
+	for rate in +rate4800 +rate2400; do \
+		$(SIM_RUN) -f $(BACK_FILES) --top tb_cbd_back +freq_truth $$rate \
+			| tee -a $(BACK_OUT)/$@.log || status=1; \
+	done; \
+	exit $$status
 
-# OQPSK half a symbol off the MF grid locks to the wrong half symbol on the preamble
+# Alignment 1 as specified, (b(n-1), a(n)), gives the payload reflected, so no rotation fits it
 test-back-oqpsk-half:
 	@mkdir -p $(BACK_OUT)
-	$(SIM_RUN) -f $(BACK_FILES) --top tb_cbd_back +oqpsk_timing=0.5 | tee $(BACK_OUT)/$@.log
+	@rm -f $(BACK_OUT)/$@.log
+	status=0; \
+	for rate in +rate4800 +rate2400; do \
+		for offset in $(BACK_HALF_OFFSETS); do \
+			$(SIM_RUN) -f $(BACK_FILES) --top tb_cbd_back +oqpsk_timing=$$offset $$rate \
+				| tee -a $(BACK_OUT)/$@.log || status=1; \
+		done; \
+	done; \
+	exit $$status

@@ -124,7 +124,8 @@ package cbd_back_model_pkg;
     longint last_delta;
     longint last_angle;
     longint last_magnitude;
-    bit window_short;  // a step reached past the samples the design keeps
+    int zero_reads;  // samples read outside the kept and the job's own samples
+    int capped_jobs;  // jobs that stopped at the step limit with a step still due
 
     function new(token_t tok, bit enable_qpsk);
       init_tok = tok;
@@ -135,7 +136,8 @@ package cbd_back_model_pkg;
       end
       freq = tok.freq;
       loop_on = 0;
-      window_short = 0;
+      zero_reads = 0;
+      capped_jobs = 0;
     endfunction
 
     function int freq_first();
@@ -193,7 +195,7 @@ package cbd_back_model_pkg;
       r_re = 0;
       r_im = 0;
       for (int m = 1; m <= 16; m++) begin
-        for (int kk = m; kk <= 31; kk++) begin
+        for (int kk = 16; kk <= 31; kk++) begin
           r_re += v[kk].i * v[kk-m].i + v[kk].q * v[kk-m].q;
           r_im += v[kk].q * v[kk-m].i - v[kk].i * v[kk-m].q;
         end
@@ -250,15 +252,30 @@ package cbd_back_model_pkg;
       return d;
     endfunction
 
-    function cplx_t interpolate(int n, longint mu);
+    // Only the 8 MF samples before the job and the job's own samples can be read, others are zero
+    function cplx_t w_read(int j, int j_first, int j_last);
+      cplx_t zero;
+      zero.i = 0;
+      zero.q = 0;
+      if (j < 0 || j < j_first - 8 || j > j_last) begin
+        zero_reads++;
+        return zero;
+      end
+      return w[j];
+    endfunction
+
+    function cplx_t interpolate(int n, longint mu, int j_first, int j_last);
+      cplx_t x [4];
       cplx_t y;
-      y.i = farrow(w[n-1].i, w[n].i, w[n+1].i, w[n+2].i, mu);
-      y.q = farrow(w[n-1].q, w[n].q, w[n+1].q, w[n+2].q, mu);
+      for (int tap = 0; tap < 4; tap++) x[tap] = w_read(n - 1 + tap, j_first, j_last);
+      y.i = farrow(x[0].i, x[1].i, x[2].i, x[3].i, mu);
+      y.q = farrow(x[0].q, x[1].q, x[2].q, x[3].q, mu);
       return y;
     endfunction
 
     // One loop step; returns 1 with a symbol beat when the step gives one
-    function bit run_step(token_t tok, bit tracking, int j_first, output back_beat_t beat);
+    function bit run_step(token_t tok, bit tracking, int j_first, int j_last,
+                          output back_beat_t beat);
       int n;
       longint mu;
       cplx_t on;
@@ -274,15 +291,14 @@ package cbd_back_model_pkg;
       n = int'(tau >>> 16);
       mu = tau & 16'hffff;
       step_tau = tau;
-      if (n - 3 < j_first - 8) window_short = 1;
-      on  = interpolate(n, mu);
-      mid = interpolate(n - 2, mu);
-      d   = normalize_derotate(on, theta);
-      md  = normalize_derotate(mid, theta - (nu >>> 1));
+      on = interpolate(n, mu, j_first, j_last);
+      mid = interpolate(n - 2, mu, j_first, j_last);
+      d = normalize_derotate(on, theta);
+      md = normalize_derotate(mid, theta - (nu >>> 1));
 
-      ui  = decide(d.i);
-      et  = 0;
-      ec  = 0;
+      ui = decide(d.i);
+      et = 0;
+      ec = 0;
       case (mode)
         ModeQpsk: begin
           uq_cur = decide(d.q);
@@ -387,9 +403,10 @@ package cbd_back_model_pkg;
 
       steps = 0;
       while (loop_on && steps < 8 && (tau >>> 16) + 2 <= j_last) begin
-        if (run_step(tok, tracking, j_first, beat)) beats.push_back(beat);
+        if (run_step(tok, tracking, j_first, j_last, beat)) beats.push_back(beat);
         steps++;
       end
+      if (loop_on && steps == 8 && (tau >>> 16) + 2 <= j_last) capped_jobs++;
 
       end_beat = '0;
       end_beat.kind = BackJobEnd;

@@ -16,6 +16,7 @@ module tb_cbd_back;
   localparam int DataSymbols = 64;
   localparam int BurstSymbols = CarrierSymbols + PreambleSymbols + UwSymbols + DataSymbols;
   localparam logic [31:0] UniqueWord = 32'h1ACF_FC1D;
+  localparam int UwThreshold = 96;  // SYNC_THR reset value
   localparam bit EnableQpsk = DefaultCfg.enable_qpsk;
 
   // Register defaults of the loop gains
@@ -71,8 +72,11 @@ module tb_cbd_back;
 
   // BOOKKEEPING
 
-  int errors = 0;
-  int checks = 0;
+  bit  fast_rate;
+  bit  freq_truth;
+  real oqpsk_timing;
+  int  errors = 0;
+  int  checks = 0;
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -85,8 +89,10 @@ module tb_cbd_back;
   // Expected beats and frequency updates in the order they must leave
   back_beat_t expected[$];
   freq_update_t expected_updates[$];
+  int update_ends[$];  // job ends of the context before the estimate job
   back_beat_t seen[32][$];  // symbol beats per context, for the replay checks
   int job_ends[32];
+  int job_symbols[32];
   int ready_percent = 100;
 
   always @(negedge clk) begin
@@ -120,8 +126,13 @@ module tb_cbd_back;
       end
       if (out_beat.kind == BackSymbol) begin
         seen[out_beat.tok.ctx].push_back(out_beat);
+        job_symbols[out_beat.tok.ctx]++;
       end
       if (out_beat.kind == BackJobEnd) begin
+        check(job_symbols[out_beat.tok.ctx] <= 8, $sformatf(
+              "context %0d: %0d symbols in one job", out_beat.tok.ctx, job_symbols[out_beat.tok.ctx]
+              ));
+        job_symbols[out_beat.tok.ctx] = 0;
         job_ends[out_beat.tok.ctx]++;
       end
     end
@@ -132,6 +143,8 @@ module tb_cbd_back;
         check(update === expected_updates.pop_front(), $sformatf(
               "frequency update of context %0d delta %0d differs", update.ctx, $signed(update.delta)
               ));
+        check(job_ends[update.ctx] == update_ends.pop_front(), $sformatf(
+              "frequency update of context %0d not inside its estimate job", update.ctx));
       end
     end
   end
@@ -204,6 +217,7 @@ module tb_cbd_back;
     real phase;
     real timing;  // symbols
     real amplitude;
+    gains_t timing_gains;
     int lock_job;
     int jobs;
     int symbol_i[BurstSymbols];
@@ -223,12 +237,13 @@ module tb_cbd_back;
       phase = phase_in;
       timing = timing_in;
       amplitude = 6000.0;
+      timing_gains = Timing;
       coarse = 32'h0123_4567 + seed;
       jobs = ((4 * BurstSymbols + 3) + (fast ? 15 : 7)) / (fast ? 16 : 8);
       lock_job = fast ? 48 : 96;
       correction = 0;
       correction_from = 1 << 30;
-      state = seed * 2654435761 + 1;
+      state = seed * 32'd2654435761 + 1;
       for (int k = 0; k < BurstSymbols; k++) begin
         state = state * 1103515245 + 12345;
         if (k < CarrierSymbols) begin
@@ -259,7 +274,7 @@ module tb_cbd_back;
       tok.cfg.uw = UniqueWord;
       tok.cfg.loops.carrier_acq = CarrierAcq;
       tok.cfg.loops.carrier_trk = fast ? CarrierTrk4800 : CarrierTrk2400;
-      tok.cfg.loops.timing = Timing;
+      tok.cfg.loops.timing = timing_gains;
       return tok;
     endfunction
 
@@ -374,6 +389,7 @@ module tb_cbd_back;
       upd.ctx   = CtxW'(burst.ctx);
       upd.delta = delta[31:0];
       expected_updates.push_back(upd);
+      update_ends.push_back(ends_before);
       burst.correction = delta;
       burst.correction_from = 16 * (n + 1);
     end
@@ -412,6 +428,153 @@ module tb_cbd_back;
     drain();
   endtask
 
+  // Rotation r of a pair: (I, Q), (Q, -I), (-I, -Q), (-Q, I)
+  function automatic void rotate(int r, int i_in, int q_in, output int i_out, output int q_out);
+    case (r)
+      0: begin
+        i_out = i_in;
+        q_out = q_in;
+      end
+      1: begin
+        i_out = q_in;
+        q_out = -i_in;
+      end
+      2: begin
+        i_out = -i_in;
+        q_out = -q_in;
+      end
+      default: begin
+        i_out = -q_in;
+        q_out = i_in;
+      end
+    endcase
+  endfunction
+
+  // OQPSK pair of symbol j in alignment 0, (a(n), b(n)), or alignment 1, (b(n-1), a(n)). The I value
+  // of a pair was taken at tau(k-1) or tau(k-1) - 2, and that position names the symbol, so a timing
+  // slip shows up as missing or wrong pairs.
+  function automatic bit pair_of(burst_t burst, int alignment, int j, output int pair_i,
+                                 output int pair_q);
+    pair_i = 0;
+    pair_q = 0;
+    for (int idx = 1; idx < seen[burst.ctx].size(); idx++) begin
+      back_beat_t prev;
+      back_beat_t cur;
+      real position;
+      prev = seen[burst.ctx][idx-1];
+      cur = seen[burst.ctx][idx];
+      position = real'(prev.tau) / 65536.0 - ((alignment == 0) ? 0.0 : 2.0);
+      position = position / 4.0 - burst.timing;
+      if (position - j <= 0.25 && j - position <= 0.25) begin
+        pair_i = (alignment == 0) ? cur.value.i : prev.value.q;
+        pair_q = (alignment == 0) ? cur.value.q : cur.value.i;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Decision errors of symbols first to last, two for a missing pair
+  function automatic int pair_errors(burst_t burst, int first, int last, int alignment, int r);
+    int wrong;
+    wrong = 0;
+    for (int j = first; j <= last; j++) begin
+      int pair_i;
+      int pair_q;
+      int rot_i;
+      int rot_q;
+      if (!pair_of(burst, alignment, j, pair_i, pair_q)) begin
+        wrong += 2;
+      end else begin
+        rotate(r, pair_i, pair_q, rot_i, rot_q);
+        if ((rot_i >= 0 ? 1 : -1) != burst.symbol_i[j]) wrong++;
+        if ((rot_q >= 0 ? 1 : -1) != burst.symbol_q[j]) wrong++;
+      end
+    end
+    return wrong;
+  endfunction
+
+  function automatic int soft_value(int value);
+    int rounded;
+    rounded = (value + 512) >>> 10;
+    return (rounded > 7) ? 7 : (rounded < -7) ? -7 : rounded;
+  endfunction
+
+  // UW correlation of frame sync over the pairs of the UW symbols, I + Q projection
+  function automatic int uw_correlation(burst_t burst, int alignment, int r);
+    int c;
+    c = 0;
+    for (int idx = 0; idx < UwSymbols; idx++) begin
+      int pair_i;
+      int pair_q;
+      int rot_i;
+      int rot_q;
+      int u;
+      if (pair_of(burst, alignment, CarrierSymbols + PreambleSymbols + idx, pair_i, pair_q)) begin
+        rotate(r, soft_value(pair_i), soft_value(pair_q), rot_i, rot_q);
+        u = UniqueWord[31-idx] ? -1 : 1;
+        c += u * (rot_i + rot_q);
+      end
+    end
+    return c;
+  endfunction
+
+  // A half-symbol lock is allowed for OQPSK. One alignment and rotation must give the whole payload,
+  // and the UW search must pick that alignment and rotation above its threshold.
+  task automatic check_oqpsk_pairs(burst_t burst, string name);
+    int payload_first;
+    int fit_wrong;
+    int fit_alignment;
+    int fit_r;
+    int best_c;
+    int best_alignment;
+    int best_r;
+    int best_wrong;
+    payload_first = CarrierSymbols + PreambleSymbols + UwSymbols;
+    fit_wrong = 1 << 30;
+    fit_alignment = 0;
+    fit_r = 0;
+    best_c = -(1 << 30);
+    best_alignment = 0;
+    best_r = 0;
+    for (int alignment = 0; alignment < 2; alignment++) begin
+      for (int r = 0; r < 4; r++) begin
+        int wrong;
+        int c;
+        wrong = pair_errors(burst, payload_first, BurstSymbols - 1, alignment, r);
+        if (wrong < fit_wrong) begin
+          fit_wrong = wrong;
+          fit_alignment = alignment;
+          fit_r = r;
+        end
+        c = uw_correlation(burst, alignment, r);
+        if (c > best_c) begin
+          best_c = c;
+          best_alignment = alignment;
+          best_r = r;
+        end
+      end
+    end
+    best_wrong = pair_errors(burst, payload_first, BurstSymbols - 1, best_alignment, best_r);
+    $display("tb_cbd_back: %s: payload fits alignment %0d rotation %0d with %0d wrong decisions",
+             name, fit_alignment, fit_r, fit_wrong);
+    $display("tb_cbd_back: %s: UW search picks alignment %0d rotation %0d, c = %0d, threshold %0d",
+             name, best_alignment, best_r, best_c, UwThreshold + (UwThreshold >> 1));
+    check(fit_wrong == 0, $sformatf(
+          "%s: no alignment and rotation fit the payload, best has %0d wrong decisions",
+          name,
+          fit_wrong
+          ));
+    check(best_c >= UwThreshold + (UwThreshold >> 1) && best_wrong == 0, $sformatf(
+          "%s: UW search picks alignment %0d rotation %0d (c = %0d), %0d wrong decisions there",
+          name,
+          best_alignment,
+          best_r,
+          best_c,
+          best_wrong
+          ));
+  endtask
+
   // Properties against the transmitted burst
   task automatic check_burst(burst_t burst, string name);
     real delta_hz;
@@ -425,15 +588,14 @@ module tb_cbd_back;
     qpsk = EnableQpsk && burst.mode != ModeBpsk;
     delta_hz = real'(burst.model.last_delta) * 76800.0 / 4294967296.0;
     truth_hz = burst.freq_hz;
-    $display("tb_cbd_back: %s: frequency estimate %0.2f Hz for %0.2f Hz, gain %0d, %0d symbols",
-             name, delta_hz, truth_hz, burst.model.gain, seen[burst.ctx].size());
-    // The estimate comes out near 0.894 of the truth with the spec's K, so the check against the
-    // truth runs only in its own known-issue target
+    $display("tb_cbd_back: %s: frequency estimate %0.2f Hz for %0.2f Hz (ratio %0.4f), gain %0d",
+             name, delta_hz, truth_hz, delta_hz / truth_hz, burst.model.gain);
     if (freq_truth) begin
       check(delta_hz - truth_hz < 2.0 && truth_hz - delta_hz < 2.0, $sformatf(
             "%s: frequency estimate %0.2f Hz, truth %0.2f Hz", name, delta_hz, truth_hz));
     end
-    check(!burst.model.window_short, $sformatf("%s: a step reached before the kept samples", name));
+    check(burst.model.zero_reads == 0, $sformatf(
+          "%s: %0d reads outside the kept samples", name, burst.model.zero_reads));
 
     wrong = 0;
     symbols = 0;
@@ -454,11 +616,15 @@ module tb_cbd_back;
     end
     magnitude = magnitude / (qpsk ? 2 * symbols : symbols);
     if (qpsk) magnitude = magnitude * $sqrt(2.0);
-    $display("tb_cbd_back: %s: %0d symbols checked, %0d wrong decisions, amplitude %0.0f", name,
-             symbols, wrong, magnitude);
+    $display("tb_cbd_back: %s: %0d symbols checked, amplitude %0.0f", name, symbols, magnitude);
     check(symbols >= BurstSymbols - first_check - 2, $sformatf("%s: only %0d symbols", name, symbols
           ));
-    check(wrong == 0, $sformatf("%s: %0d wrong decisions", name, wrong));
+    if (qpsk && burst.mode == ModeOqpsk) begin
+      check_oqpsk_pairs(burst, name);
+    end else begin
+      $display("tb_cbd_back: %s: %0d wrong decisions", name, wrong);
+      check(wrong == 0, $sformatf("%s: %0d wrong decisions", name, wrong));
+    end
     check(magnitude > 3600.0 && magnitude < 4600.0, $sformatf(
           "%s: amplitude %0.0f is not near 4096", name, magnitude));
   endtask
@@ -511,10 +677,6 @@ module tb_cbd_back;
 
   // TESTS
 
-  bit  fast_rate;
-  bit  freq_truth;
-  real oqpsk_timing;
-
   initial begin
     burst_t bursts[3];
     burst_t again;
@@ -552,6 +714,48 @@ module tb_cbd_back;
       if (errors != 0) $fatal(1, "tb_cbd_back: FAILED");
       $finish;
     end
+    // Timing gains far above the register values throw tau both ways, so steps read outside the
+    // kept samples and jobs stop at the step limit
+    if ($test$plusargs("timing_stress")) begin
+      int zero_reads;
+      int capped_jobs;
+      int symbols;
+      repeat (4) @(posedge clk);
+      rst_n = 1'b1;
+      repeat (2) @(posedge clk);
+      gap_percent = 10;
+      ready_percent = 80;
+      zero_reads = 0;
+      capped_jobs = 0;
+      symbols = 0;
+      for (int idx = 0; idx < 3; idx++) begin
+        bursts[idx] = new(
+            5 + idx,
+            idx == 0 ? ModeBpsk : idx == 1 ? ModeQpsk : ModeOqpsk,
+            fast_rate,
+            64'd2000 + 100 * idx,
+            fast_rate ? 40.0 - 30.0 * idx : 20.0 - 15.0 * idx,
+            1.5 * idx,
+            0.2 + 0.1 * idx,
+            31 + idx
+        );
+        bursts[idx].timing_gains = '{kp: 16'hffff, ki: 16'hffff};
+        run_alone(bursts[idx]);
+        zero_reads += bursts[idx].model.zero_reads;
+        capped_jobs += bursts[idx].model.capped_jobs;
+        symbols += seen[5+idx].size();
+      end
+      $display(
+          "tb_cbd_back: timing stress: %0d symbols, %0d zero reads, %0d jobs at the step limit",
+          symbols, zero_reads, capped_jobs);
+      check(symbols > 0, "timing stress: no symbols");
+      check(zero_reads > 0, "timing stress: no read outside the kept samples");
+      check(capped_jobs > 0, "timing stress: no job reached the step limit");
+      $display("tb_cbd_back: %0d checks, %0d errors", checks, errors);
+      if (errors != 0) $fatal(1, "tb_cbd_back: FAILED");
+      $finish;
+    end
+
     rate_name = fast_rate ? "4800" : "2400";
     modes = '{ModeBpsk, ModeQpsk, ModeOqpsk};
     timings = '{-0.3, 0.45, 0.3};
@@ -628,7 +832,7 @@ module tb_cbd_back;
     for (int idx = 0; idx < 2; idx++) begin
       pair[idx] = new(
           3 + idx,
-          idx ? ModeOqpsk : ModeBpsk,
+          (idx != 0) ? ModeOqpsk : ModeBpsk,
           fast_rate,
           64'd9000 + 300 * idx,
           fast_rate ? 50.0 - 90.0 * idx : 25.0 - 45.0 * idx,
@@ -642,7 +846,7 @@ module tb_cbd_back;
     for (int idx = 0; idx < 2; idx++) begin
       pair[idx] = new(
           3 + idx,
-          idx ? ModeOqpsk : ModeBpsk,
+          (idx != 0) ? ModeOqpsk : ModeBpsk,
           fast_rate,
           64'd9000 + 300 * idx,
           fast_rate ? 50.0 - 90.0 * idx : 25.0 - 45.0 * idx,
