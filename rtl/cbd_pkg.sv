@@ -36,7 +36,6 @@ package cbd_pkg;
   // WIDTHS
   localparam int unsigned CtxW = 5;  // context index
   localparam int unsigned CountW = 64;  // sample count
-  localparam int unsigned RingAddrW = 13;
   localparam int unsigned OffsetW = 14;  // read pointer offset
   localparam int unsigned SampleW = 12;
   localparam int unsigned FrameW = 32;

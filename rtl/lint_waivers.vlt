@@ -1,4 +1,4 @@
 `verilator_config
 
-lint_off -rule UNUSEDPARAM -file "*rtl/cbd_pkg.sv"  // lint runs on the wrappers alone until cbd_top exists, and they read none of the package
-lint_off -rule UNUSEDPARAM -file "*rtl/cbd_tables_pkg.sv"  // the same holds for the tables, and no unit yet reads them
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cbd_top.sv"  // the scanner's observation port and the units' spare status outputs serve unit testbenches only and are removed by synthesis
+lint_off -rule SYNCASYNCNET -file "*rtl/cbd_sample_ring.sv"  // tready is the synchronized reset itself, so that no sample is accepted while the ring is in reset
