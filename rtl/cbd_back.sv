@@ -150,7 +150,6 @@ module cbd_back #(
   logic  fast;
   mode_e mode;
   logic  oqpsk;
-  logic  quadrature;
 
   assign fast = (state_q.base.rate == Rate4800);
   always_comb begin
@@ -160,7 +159,6 @@ module cbd_back #(
     end
   end
   assign oqpsk = (mode == ModeOqpsk);
-  assign quadrature = (mode != ModeBpsk);
 
   // Job plan from word 0
   logic [  JobW-1:0] job;
@@ -492,17 +490,15 @@ module cbd_back #(
   back_beat_t symbol_beat;
 
   always_comb begin
-    symbol_beat         = '0;
-    symbol_beat.kind    = BackSymbol;
-    symbol_beat.tok     = tok_q;
-    symbol_beat.index   = step_index_q;
-    symbol_beat.tau     = step_tau_q;
-    symbol_beat.value.i = d.i;
+    symbol_beat       = '0;
+    symbol_beat.kind  = BackSymbol;
+    symbol_beat.tok   = tok_q;
+    symbol_beat.index = step_index_q;
+    symbol_beat.tau   = step_tau_q;
+    symbol_beat.value = d;
     if (oqpsk) begin
       symbol_beat.value.i = state_q.base.di_prev;
       symbol_beat.value.q = md.q;
-    end else if (quadrature) begin
-      symbol_beat.value.q = d.q;
     end
   end
 

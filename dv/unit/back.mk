@@ -1,5 +1,5 @@
 TESTS += test-back-4800 test-back-2400 test-back-no-qpsk test-back-random-ram test-back-timing-stress
-KNOWN_ISSUES += test-back-freq-truth test-back-oqpsk-half
+TESTS += test-back-freq-truth test-back-oqpsk-half
 
 BACK_OUT = $(BUILD)/back
 BACK_FILES = dv/unit/back/back.f
@@ -36,8 +36,7 @@ test-back-timing-stress:
 	$(SIM_RUN) -f $(BACK_FILES) --top tb_cbd_back +timing_stress +rate2400 \
 		| tee -a $(BACK_OUT)/$@.log
 
-# The estimate meets the truth at both rates, but the 4,800-baud run also holds the OQPSK burst that
-# misses its UW after the loops settle on the preamble tone
+# The frequency estimate must be within 2 Hz of the offset applied, at both rates
 test-back-freq-truth:
 	@mkdir -p $(BACK_OUT)
 	@rm -f $(BACK_OUT)/$@.log
@@ -48,7 +47,7 @@ test-back-freq-truth:
 	done; \
 	exit $$status
 
-# Alignment 1 as specified, (b(n-1), a(n)), gives the payload reflected, so no rotation fits it
+# OQPSK bursts near half a symbol of timing offset, where the loops can settle in either alignment
 test-back-oqpsk-half:
 	@mkdir -p $(BACK_OUT)
 	@rm -f $(BACK_OUT)/$@.log

@@ -341,7 +341,7 @@ package cbd_back_model_pkg;
       end else begin
         beat.index   = SymbolW'(loop_symbol() + step);
         beat.value.i = MfW'(d.i);
-        beat.value.q = (mode == ModeQpsk) ? MfW'(d.q) : '0;
+        beat.value.q = MfW'(d.q);
       end
 
       // Loop update in order

@@ -16,14 +16,14 @@ module tb_cbd_back;
   localparam int DataSymbols = 64;
   localparam int BurstSymbols = CarrierSymbols + PreambleSymbols + UwSymbols + DataSymbols;
   localparam logic [31:0] UniqueWord = 32'h1ACF_FC1D;
-  localparam int UwThreshold = 96;  // SYNC_THR reset value
+  localparam int UwThreshold = 96;  // above the SYNC_THR reset value of 80
   localparam bit EnableQpsk = DefaultCfg.enable_qpsk;
 
   // Register defaults of the loop gains
-  localparam gains_t CarrierAcq = '{kp: 16'd1541, ki: 16'd1972};
-  localparam gains_t CarrierTrk4800 = '{kp: 16'd542, ki: 16'd231};
-  localparam gains_t CarrierTrk2400 = '{kp: 16'd1055, ki: 16'd900};
-  localparam gains_t Timing = '{kp: 16'd527, ki: 16'd450};
+  localparam gains_t CarrierAcq = '{kp: 16'd802, ki: 16'd513};
+  localparam gains_t CarrierTrk4800 = '{kp: 16'd274, ki: 16'd59};
+  localparam gains_t CarrierTrk2400 = '{kp: 16'd542, ki: 16'd231};
+  localparam gains_t Timing = '{kp: 16'd271, ki: 16'd116};
 
   // CLOCK, RESET, DUT
 
@@ -250,8 +250,9 @@ module tb_cbd_back;
           symbol_i[k] = 1;
           symbol_q[k] = 1;
         end else if (k < CarrierSymbols + PreambleSymbols) begin
-          symbol_i[k] = (k % 2 == 0) ? 1 : -1;
-          symbol_q[k] = symbol_i[k];
+          // Only I alternates for OQPSK, to keep timing information in the preamble
+          symbol_i[k] = ((k - CarrierSymbols) % 2 == 0) ? -1 : 1;
+          symbol_q[k] = (mode == ModeOqpsk) ? 1 : symbol_i[k];
         end else if (k < CarrierSymbols + PreambleSymbols + UwSymbols) begin
           symbol_i[k] = UniqueWord[31-(k-CarrierSymbols-PreambleSymbols)] ? -1 : 1;
           symbol_q[k] = symbol_i[k];
@@ -450,9 +451,10 @@ module tb_cbd_back;
     endcase
   endfunction
 
-  // OQPSK pair of symbol j in alignment 0, (a(n), b(n)), or alignment 1, (b(n-1), a(n)). The I value
+  // OQPSK pair of symbol j in alignment 0, (a(n), b(n)), or alignment 1, (b(n-1), -a(n)). The I value
   // of a pair was taken at tau(k-1) or tau(k-1) - 2, and that position names the symbol, so a timing
-  // slip shows up as missing or wrong pairs.
+  // slip shows up as missing or wrong pairs. The negation is -1 - a, as frame sync takes it on soft
+  // values, so a value of zero turns negative.
   function automatic bit pair_of(burst_t burst, int alignment, int j, output int pair_i,
                                  output int pair_q);
     pair_i = 0;
@@ -467,7 +469,7 @@ module tb_cbd_back;
       position = position / 4.0 - burst.timing;
       if (position - j <= 0.25 && j - position <= 0.25) begin
         pair_i = (alignment == 0) ? cur.value.i : prev.value.q;
-        pair_q = (alignment == 0) ? cur.value.q : cur.value.i;
+        pair_q = (alignment == 0) ? cur.value.q : -1 - cur.value.i;
         return 1;
       end
     end
@@ -494,10 +496,11 @@ module tb_cbd_back;
     return wrong;
   endfunction
 
+  // Mid-rise quantizer of frame sync, s stands for s + 1/2
   function automatic int soft_value(int value);
-    int rounded;
-    rounded = (value + 512) >>> 10;
-    return (rounded > 7) ? 7 : (rounded < -7) ? -7 : rounded;
+    int level;
+    level = value >>> 10;
+    return (level > 7) ? 7 : (level < -8) ? -8 : level;
   endfunction
 
   // UW correlation of frame sync over the pairs of the UW symbols, I + Q projection
