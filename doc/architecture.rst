@@ -364,14 +364,14 @@ Frame sync
 Soft values
 ~~~~~~~~~~~
 
-Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no zero level, so s stands for s + 1/2. The nominal amplitude 4096 gives 4 (or -4) and a QPSK component gives 2 (or -3). The rotation ``rot(r)`` of a pair (I, Q) is (I, Q), (Q, -I), (-I, -Q) and (-Q, I) for r = 0 to 3. ``proj`` is I for BPSK and I + Q for QPSK and OQPSK. Pattern bit b maps to ``u = 1 - 2 b``, with the first symbol sent being bit 31 of ``UW`` and bit 15 of ``PILOT``.
+Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no zero level, so s stands for s + 1/2. The nominal amplitude 4096 gives 4 (or -4) and a QPSK component gives 2 (or -3). The rotation ``rot(r)`` of a pair (I, Q) is (I, Q), (Q, -I), (-I, -Q) and (-Q, I) for r = 0 to 3. ``proj`` is I for BPSK and I + Q for QPSK and OQPSK. For BPSK the Q soft value is zero, so c(1) and c(3) are zero. The correlations rotate with a plain -s. Soft values written to the record are rotated with -s taken as -1 - s, which keeps the mid-rise meaning and the 4-bit range. Pattern bit b maps to ``u = 1 - 2 b``, with the first symbol sent being bit 31 of ``UW`` and bit 15 of ``PILOT``.
 
 UW search
 ~~~~~~~~~
 
 For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The UW is found when ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK. The rotation R = best is fixed. Frame sync sends the lock pulse to the back before it retires the job that found the UW.
 
-OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
+OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
 
 At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW. For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 

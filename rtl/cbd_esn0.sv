@@ -17,6 +17,7 @@ module cbd_esn0 #(
     input logic            write_i,
     input logic [CtxW-1:0] write_ctx_i,
     input logic [PosW-1:0] write_pos_i,
+    input logic            write_full_i,  // the position holds a value of this burst
     input iq_t             write_value_i,
 
     // ESTIMATE AT UW LOCK
@@ -24,6 +25,7 @@ module cbd_esn0 #(
     input  logic        [ CtxW-1:0] start_ctx_i,
     input  logic        [ PosW-1:0] oldest_pos_i,  // ring position of the first UW symbol
     input  logic        [      1:0] rotation_i,
+    input  logic                    skewed_i,      // OQPSK alignment 1
     input  logic                    qpsk_i,
     input  logic        [UwLen-1:0] uw_i,
     output logic                    busy_o,
@@ -34,7 +36,7 @@ module cbd_esn0 #(
   localparam int unsigned MfW = cbd_pkg::MfW;
   localparam int unsigned Depth = (2 ** CtxW) * UwLen;  // every context index, so ctx and position form the address
   localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned RotW = MfW + 1;  // a rotated -32768
+  localparam int unsigned RotW = MfW + 1;  // a negated or rotated -32768
   localparam int unsigned ProjW = RotW + 2;
   localparam logic signed [9:0] Scale = 10'sd181;  // 1/sqrt(2) in Q8
   localparam int unsigned ScaledW = ProjW + 8;
@@ -68,6 +70,7 @@ module cbd_esn0 #(
   logic        [   CtxW-1:0] ctx_q;
   logic        [   PosW-1:0] oldest_q;
   logic        [        1:0] rotation_q;
+  logic                      skewed_q;
   logic                      qpsk_q;
   logic        [  UwLen-1:0] uw_q;
   logic signed [   SumW-1:0] sum_q;  // Sa
@@ -99,20 +102,47 @@ module cbd_esn0 #(
 
   // RING RAM
 
+  // A write first reads the entry it replaces and stores one cycle later. The replaced Q value is
+  // the Q before the oldest entry, which alignment 1 pairs with the oldest I.
+  logic                    write_pending_q;
+  logic        [AddrW-1:0] write_addr_q;
+  iq_t                     write_value_q;
+  logic                    write_full_q;
+  logic signed [  MfW-1:0] prev_q_q;  // Q of the entry before the one in entry_q
+
   cbd_sram_1p #(
       .Depth(Depth),
       .Width($bits(iq_t))
   ) u_ring (
       .clk_i  (clk_i),
-      .en_i   (write_i || read),
-      .we_i   (write_i),
-      .addr_i (write_i ? {write_ctx_i, write_pos_i} : read_addr),
-      .wdata_i(write_value_i),
+      .en_i   (write_i || write_pending_q || read),
+      .we_i   (write_pending_q),
+      .addr_i (write_pending_q ? write_addr_q : write_i ? {write_ctx_i, write_pos_i} : read_addr),
+      .wdata_i(write_value_q),
       .rdata_o(ring_rdata)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_pending_q <= 1'b0;
+      write_addr_q    <= '0;
+      write_value_q   <= '0;
+      write_full_q    <= 1'b0;
+    end else begin
+      write_pending_q <= write_i;
+      if (write_i) begin
+        write_addr_q  <= {write_ctx_i, write_pos_i};
+        write_value_q <= write_value_i;
+        write_full_q  <= write_full_i;
+      end
+    end
+  end
+
   // PROJECTION ONTO THE UW
 
+  // Alignment 1 pairs the Q of the entry before with the negated I of this one
+  logic signed [   RotW-1:0] pair_i;
+  logic signed [   RotW-1:0] pair_q;
   logic signed [   RotW-1:0] rot_i;
   logic signed [   RotW-1:0] rot_q;
   logic signed [  ProjW-1:0] proj;
@@ -121,23 +151,26 @@ module cbd_esn0 #(
   logic signed [   SumW-1:0] term;  // p(i)
   logic                      weight_negative;
 
+  assign pair_i = skewed_q ? RotW'(prev_q_q) : RotW'(entry_q.i);
+  assign pair_q = skewed_q ? -RotW'(entry_q.i) : RotW'(entry_q.q);
+
   always_comb begin
     case (rotation_q)
       2'd0: begin
-        rot_i = RotW'(entry_q.i);
-        rot_q = RotW'(entry_q.q);
+        rot_i = pair_i;
+        rot_q = pair_q;
       end
       2'd1: begin
-        rot_i = RotW'(entry_q.q);
-        rot_q = -RotW'(entry_q.i);
+        rot_i = pair_q;
+        rot_q = -pair_i;
       end
       2'd2: begin
-        rot_i = -RotW'(entry_q.i);
-        rot_q = -RotW'(entry_q.q);
+        rot_i = -pair_i;
+        rot_q = -pair_q;
       end
       default: begin
-        rot_i = -RotW'(entry_q.q);
-        rot_q = RotW'(entry_q.i);
+        rot_i = -pair_q;
+        rot_q = pair_i;
       end
     endcase
   end
@@ -150,7 +183,7 @@ module cbd_esn0 #(
 
   // SQUARER
 
-  // One squarer serves I and Q of the registered entry in turn, and Sa last
+  // One squarer serves I and Q of the registered pair in turn, and Sa last
   logic signed [  SumW-1:0] square_in;
   logic        [LogInW-1:0] square;
 
@@ -158,9 +191,9 @@ module cbd_esn0 #(
     if (step_q == StepSquare) begin
       square_in = sum_q;
     end else if (step_odd) begin
-      square_in = SumW'(entry_q.q);
+      square_in = SumW'(pair_q);
     end else begin
-      square_in = SumW'(entry_q.i);
+      square_in = SumW'(pair_i);
     end
   end
 
@@ -207,6 +240,8 @@ module cbd_esn0 #(
       ctx_q      <= '0;
       oldest_q   <= '0;
       rotation_q <= '0;
+      skewed_q   <= 1'b0;
+      prev_q_q   <= '0;
       qpsk_q     <= 1'b0;
       uw_q       <= '0;
       sum_q      <= '0;
@@ -221,12 +256,18 @@ module cbd_esn0 #(
     end else begin
       done_q <= 1'b0;
 
+      // The first symbol of a burst has no Q before it, which counts as zero
+      if (write_pending_q) begin
+        prev_q_q <= write_full_q ? ring_rdata.q : '0;
+      end
+
       if (start_i && !busy_q) begin
         busy_q     <= 1'b1;
         step_q     <= '0;
         ctx_q      <= start_ctx_i;
         oldest_q   <= oldest_pos_i;
         rotation_q <= rotation_i;
+        skewed_q   <= skewed_i;
         qpsk_q     <= qpsk_i;
         uw_q       <= uw_i;
         sum_q      <= '0;
@@ -237,6 +278,9 @@ module cbd_esn0 #(
         // Entry sums
         if (step_odd) begin
           entry_q <= ring_rdata;
+          if (step_q != 1) begin
+            prev_q_q <= entry_q.q;
+          end
         end
         if (sum_i_step) begin
           sum_q    <= sum_q + term;
@@ -282,6 +326,18 @@ module cbd_esn0 #(
   start_while_busy_a :
   assert property (!(start_i && busy_q))
   else $error("cbd_esn0: start during an estimate");
+
+  write_back_to_back_a :
+  assert property (!(write_i && write_pending_q))
+  else $error("cbd_esn0: ring write while the previous one is pending");
+
+  start_while_writing_a :
+  assert property (!(start_i && (write_i || write_pending_q)))
+  else $error("cbd_esn0: start before the last ring write has landed");
+
+  skewed_only_qpsk_a :
+  assert property (start_i && skewed_i |-> qpsk_i)
+  else $error("cbd_esn0: alignment 1 for BPSK");
 
   // Sa and E stay far inside their widths, so the square of Sa and 32 E fit the logarithm input.
   sum_range_a :

@@ -59,9 +59,14 @@ module cbd_frame_sync #(
   localparam int unsigned PilotPosW = $clog2(PilotLen);
   localparam int unsigned BlockW = 8;  // 256 data symbols between pilot blocks
   localparam int SoftMax = 7;
+  localparam int SoftMin = -8;
   localparam int unsigned SoftShift = 10;
-  localparam int unsigned SumW = 9;  // 32 soft values of at most 7
+  localparam int unsigned LevelW = MfW - SoftShift;  // d >>> 10 before the clamp
+  localparam int unsigned SumW = 10;  // 32 soft values of at most 8
   localparam int unsigned CorrW = 11;  // sums of two, and thresholds up to 382
+  localparam int unsigned Candidates = 8;  // four rotations in each of two alignments
+  localparam int unsigned CandidateW = $clog2(Candidates);
+  localparam int unsigned AlignBit = 2;  // of the search field after lock
   localparam int unsigned WordW = 64;
   localparam int unsigned Words = 8;
   localparam int unsigned WordIdxW = $clog2(Words);
@@ -72,6 +77,7 @@ module cbd_frame_sync #(
   // Timestamp constants: UW start offsets in MF samples (Q16.16) and filter delays in 1/256 sample
   localparam logic [31:0] UwSpan = 124 << 16;
   localparam logic [31:0] UwSpanOqpsk = 128 << 16;
+  localparam logic [31:0] UwSpanSkewed = 130 << 16;  // OQPSK in alignment 1
   localparam int unsigned TsOffsetW = 29;  // tau_uw >> 5 less the delay
   localparam logic [TsOffsetW-1:0] Delay4800 = 19584;
   localparam logic [TsOffsetW-1:0] Delay2400 = 34944;
@@ -90,7 +96,7 @@ module cbd_frame_sync #(
     logic                        locked;
     logic                        finished;
     logic [1:0]                  rotation;
-    // Until lock {window full, ring position}, from lock on the rotation found at lock
+    // Until lock {window full, ring position}, from lock on {alignment, rotation at lock}
     logic [PosW:0]               search;
     logic [PayloadW-1:0]         data_count;
     logic                        in_pilot;
@@ -125,33 +131,87 @@ module cbd_frame_sync #(
 
   // ARITHMETIC
 
-  function automatic logic signed [SoftW-1:0] quantize(logic signed [MfW-1:0] value);
-    logic signed [MfW:0] rounded;
-    rounded = ((MfW + 1)'(value) + (MfW + 1)'(2 ** (SoftShift - 1))) >>> SoftShift;
-    if (rounded > (MfW + 1)'(SoftMax)) begin
+  // Takes d >>> 10
+  function automatic logic signed [SoftW-1:0] quantize(logic signed [LevelW-1:0] level);
+    if (level > LevelW'(SoftMax)) begin
       return SoftW'(SoftMax);
-    end else if (rounded < -(MfW + 1)'(SoftMax)) begin
-      return -SoftW'(SoftMax);
+    end else if (level < LevelW'(SoftMin)) begin
+      return SoftW'(SoftMin);
     end
-    return SoftW'(rounded);
+    return SoftW'(level);
   endfunction
 
-  // rot(r) of a pair {Q, I}: (I, Q), (Q, -I), (-I, -Q), (-Q, I)
-  function automatic logic [PairW-1:0] rotate(logic [1:0] r, logic [PairW-1:0] value);
-    logic signed [SoftW-1:0] i;
-    logic signed [SoftW-1:0] q;
+  // Record values are rotated with ~s for -s, because s stands for s + 1/2. This keeps the range
+  // and the sign bit as the decision.
+  function automatic logic [PairW-1:0] rotate_soft(logic [1:0] r, logic [PairW-1:0] value);
+    logic [SoftW-1:0] i;
+    logic [SoftW-1:0] q;
     i = value[SoftW-1:0];
     q = value[PairW-1:SoftW];
     case (r)
       2'd0: return {q, i};
-      2'd1: return {-i, q};
-      2'd2: return {-q, -i};
-      default: return {i, -q};
+      2'd1: return {~i, q};
+      2'd2: return {~q, ~i};
+      default: return {i, ~q};
+    endcase
+  endfunction
+
+  function automatic logic signed [SumW-1:0] correlate(
+      logic [UwLen-1:0] bits, logic [UwLen-1:0] mask, logic [UwLen-1:0][SoftW-1:0] values);
+    logic signed [SumW-1:0] sum;
+    sum = '0;
+    for (int unsigned p = 0; p < UwLen; p++) begin
+      if (mask[p]) begin
+        if (bits[p]) begin
+          sum = sum - SumW'($signed(values[p]));
+        end else begin
+          sum = sum + SumW'($signed(values[p]));
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  // c(r) from the correlations of the I and the Q values of the pairs
+  function automatic logic signed [CorrW-1:0] rotation_corr(
+      logic [1:0] r, logic signed [SumW-1:0] corr_i, logic signed [SumW-1:0] corr_q,
+      logic two_components);
+    logic signed [CorrW-1:0] a;
+    logic signed [CorrW-1:0] b;
+    a = CorrW'(corr_i);
+    b = CorrW'(corr_q);
+    if (two_components) begin
+      case (r)
+        2'd0: return a + b;
+        2'd1: return b - a;
+        2'd2: return -a - b;
+        default: return a - b;
+      endcase
+    end
+    case (r)
+      2'd0: return a;
+      2'd1: return b;
+      2'd2: return -a;
+      default: return -b;
     endcase
   endfunction
 
   function automatic logic signed [CorrW-1:0] scaled_thr(logic [7:0] thr, logic two_components);
     return two_components ? CorrW'(thr) + CorrW'(thr >> 1) : CorrW'(thr);
+  endfunction
+
+  typedef struct packed {
+    logic                    valid;
+    logic [CandidateW-1:0]   index;  // {alignment, r}
+    logic signed [CorrW-1:0] value;
+  } candidate_t;
+
+  // The left one wins a tie, so a tree over candidates in index order keeps the lowest index
+  function automatic candidate_t pick(candidate_t left, candidate_t right);
+    if (right.valid && (!left.valid || right.value > left.value)) begin
+      return right;
+    end
+    return left;
   endfunction
 
   // STATE
@@ -175,6 +235,8 @@ module cbd_frame_sync #(
   logic             [WordIdxW-1:0] load_word;
   logic signed      [    SumW-1:0] sum_i_q;
   logic signed      [    SumW-1:0] sum_q_q;
+  logic signed      [    SumW-1:0] sum_skew_q;  // I and Q correlations of OQPSK alignment 1
+  logic signed      [    SumW-1:0] sum_reflected_q;
 
   logic                            lock_d;
   logic                            slip_d;
@@ -225,98 +287,129 @@ module cbd_frame_sync #(
 
   // SOFT VALUES OF THE CURRENT SYMBOL
 
+  // BPSK keeps a zero Q in the window, so its c(1) and c(3) are zero. In OQPSK alignment 1 the
+  // pair of a beat is the Q of the beat before and its own I negated, because the half-symbol
+  // shift reflects the constellation.
+  logic             skewed;
   logic [PairW-1:0] pair;
+  logic [PairW-1:0] pair_aligned;
   logic [PairW-1:0] pair_rotated;
 
-  assign pair = {quantize(beat_q.value.q), quantize(beat_q.value.i)};
-  assign pair_rotated = rotate(st_q.rotation, pair);
+  assign skewed = st_q.locked && oqpsk && st_q.search[AlignBit];
+  assign pair = {
+    qpsk ? quantize(beat_q.value.q[MfW-1:SoftShift]) : SoftW'(0),
+    quantize(beat_q.value.i[MfW-1:SoftShift])
+  };
+  assign pair_aligned = skewed ? {~pair[SoftW-1:0], st_q.window[0][PairW-1:SoftW]} : pair;
+  assign pair_rotated = rotate_soft(st_q.rotation, pair_aligned);
 
   // CORRELATOR
 
   // The UW takes the whole window and a pilot block its newest 16 pairs. Pattern bits map to
   // window entries directly, because bit 0 of either pattern is the newest symbol.
-  logic [UwLen-1:0] pattern;
-  logic [UwLen-1:0] pattern_mask;
-  logic signed [SumW-1:0] sum_i;
-  logic signed [SumW-1:0] sum_q;
+  logic        [UwLen-1:0]            pattern;
+  logic        [UwLen-1:0]            pattern_mask;
+  logic        [UwLen-1:0][SoftW-1:0] window_i;
+  logic        [UwLen-1:0][SoftW-1:0] window_q;
+  logic        [UwLen-1:0][SoftW-1:0] window_q_before;  // Q of the beat before each entry
+  logic        [SoftW-1:0]            dropped_q;  // Q of the beat that left the window
+  logic signed [ SumW-1:0]            sum_i;
+  logic signed [ SumW-1:0]            sum_q;
+  logic signed [ SumW-1:0]            sum_skew;
+  logic signed [ SumW-1:0]            pattern_sum;  // sum of u
+  logic signed [ SumW-1:0]            sum_reflected;  // Q correlation of alignment 1
 
   assign pattern      = st_q.locked ? UwLen'(st_q.pilot) : st_q.uw;
   assign pattern_mask = st_q.locked ? UwLen'({PilotLen{1'b1}}) : '1;
 
   always_comb begin
-    sum_i = '0;
-    sum_q = '0;
     for (int unsigned p = 0; p < UwLen; p++) begin
-      logic signed [SoftW-1:0] soft_i;
-      logic signed [SoftW-1:0] soft_q;
-      soft_i = st_q.window[p][SoftW-1:0];
-      soft_q = st_q.window[p][PairW-1:SoftW];
-      if (pattern_mask[p]) begin
-        if (pattern[p]) begin
-          sum_i = sum_i - SumW'(soft_i);
-          sum_q = sum_q - SumW'(soft_q);
-        end else begin
-          sum_i = sum_i + SumW'(soft_i);
-          sum_q = sum_q + SumW'(soft_q);
-        end
-      end
+      window_i[p] = st_q.window[p][SoftW-1:0];
+      window_q[p] = st_q.window[p][PairW-1:SoftW];
     end
+    for (int unsigned p = 0; p < UwLen - 1; p++) begin
+      window_q_before[p] = st_q.window[p+1][PairW-1:SoftW];
+    end
+    window_q_before[UwLen-1] = dropped_q;
   end
 
-  // c(r) at the four rotations, absolute and relative to the current R
-  logic signed [CorrW-1:0] corr_abs[4];
-  logic signed [CorrW-1:0] corr_rel[4];
-  logic signed [CorrW-1:0] corr_best;
-  logic [1:0] best;
-  logic uw_found;
+  assign sum_i    = correlate(pattern, pattern_mask, window_i);
+  assign sum_q    = correlate(pattern, pattern_mask, window_q);
+  assign sum_skew = correlate(pattern, pattern_mask, window_q_before);
 
-  assign uw_found = (corr_best >= scaled_thr(st_q.uw_thr, qpsk));
+  // The sum of u times ~a is minus the sum of u times (a + 1)
+  assign pattern_sum = correlate(pattern, pattern_mask, {UwLen{SoftW'(1)}});
+  assign sum_reflected = -sum_i - pattern_sum;
+
+  // Candidates {alignment, r}, relative to the current R once locked
+  logic signed [CorrW-1:0] corr_aligned[           4];
+  logic signed [CorrW-1:0] corr_skewed [           4];
+  candidate_t              candidate   [  Candidates];
+  candidate_t              round1      [Candidates/2];
+  candidate_t              round2      [Candidates/4];
+  candidate_t              winner;
+  logic signed [CorrW-1:0] corr_best;
+  logic        [      1:0] best;
+  logic                    best_skewed;
+  logic                    uw_found;
 
   always_comb begin
-    logic signed [CorrW-1:0] a;
-    logic signed [CorrW-1:0] b;
-    a = CorrW'(sum_i_q);
-    b = CorrW'(sum_q_q);
-    if (qpsk) begin
-      corr_abs[0] = a + b;
-      corr_abs[1] = b - a;
-      corr_abs[2] = -a - b;
-      corr_abs[3] = a - b;
-    end else begin
-      corr_abs[0] = a;
-      corr_abs[1] = b;
-      corr_abs[2] = -a;
-      corr_abs[3] = -b;
+    for (int unsigned r = 0; r < 4; r++) begin
+      corr_aligned[r] = rotation_corr(2'(r), sum_i_q, sum_q_q, qpsk);
+      corr_skewed[r]  = rotation_corr(2'(r), sum_skew_q, sum_reflected_q, qpsk);
     end
     for (int unsigned r = 0; r < 4; r++) begin
-      corr_rel[r] = st_q.locked ? corr_abs[2'(r+st_q.rotation)] : corr_abs[r];
-    end
-    best = 2'd0;
-    corr_best = corr_rel[0];
-    for (int unsigned r = 1; r < 4; r++) begin
-      if (corr_rel[r] > corr_best) begin
-        best = 2'(r);
-        corr_best = corr_rel[r];
+      candidate[r].valid   = 1'b1;
+      candidate[r].index   = CandidateW'(r);
+      candidate[r+4].valid = oqpsk && !st_q.locked;
+      candidate[r+4].index = CandidateW'(r + 4);
+      candidate[r+4].value = corr_skewed[r];
+      if (!st_q.locked) begin
+        candidate[r].value = corr_aligned[r];
+      end else if (skewed) begin
+        candidate[r].value = corr_skewed[2'(r+st_q.rotation)];
+      end else begin
+        candidate[r].value = corr_aligned[2'(r+st_q.rotation)];
       end
     end
+    for (int unsigned k = 0; k < Candidates / 2; k++) begin
+      round1[k] = pick(candidate[2*k], candidate[2*k+1]);
+    end
+    for (int unsigned k = 0; k < Candidates / 4; k++) begin
+      round2[k] = pick(round1[2*k], round1[2*k+1]);
+    end
+    winner = pick(round2[0], round2[1]);
   end
+
+  assign corr_best   = winner.value;
+  assign best        = winner.index[1:0];
+  assign best_skewed = winner.index[AlignBit];
+  assign uw_found    = (corr_best >= scaled_thr(st_q.uw_thr, qpsk));
 
   // TIMESTAMP AT LOCK
 
-  // The offset from 256 S0 is formed in the correlate cycle, so the lock cycle has one adder
-  logic        [         31:0] tau_uw;
-  logic        [TsOffsetW-1:0] tau_scaled;  // in 1/256 sample
+  // The offsets from 256 S0 of both alignments are registered in the correlate cycle, so that the
+  // lock cycle has one adder
+  logic        [         31:0] tau_uw     [2];
+  logic        [TsOffsetW-1:0] tau_scaled [2];  // in 1/256 sample
   logic        [TsOffsetW-1:0] delay;
-  logic signed [TsOffsetW-1:0] ts_offset;
-  logic signed [TsOffsetW-1:0] ts_offset_q;
+  logic signed [TsOffsetW-1:0] ts_offset  [2];
+  logic signed [TsOffsetW-1:0] ts_offset_q[2];
   logic        [      TsW-1:0] timestamp;
 
-  assign tau_uw = beat_q.tau - (oqpsk ? UwSpanOqpsk : UwSpan);
-  assign tau_scaled = (st_q.rate == cbd_pkg::Rate4800) ? TsOffsetW'(tau_uw >> 6) :
-      TsOffsetW'(tau_uw >> 5);
+  assign tau_uw[0] = beat_q.tau - (oqpsk ? UwSpanOqpsk : UwSpan);
+  assign tau_uw[1] = beat_q.tau - UwSpanSkewed;
   assign delay = (st_q.rate == cbd_pkg::Rate4800) ? Delay4800 : Delay2400;
-  assign ts_offset = tau_scaled - delay;
-  assign timestamp = st_q.timestamp + TsW'(ts_offset_q);
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      tau_scaled[k] = (st_q.rate == cbd_pkg::Rate4800) ? TsOffsetW'(tau_uw[k] >> 6) :
+          TsOffsetW'(tau_uw[k] >> 5);
+      ts_offset[k] = tau_scaled[k] - delay;
+    end
+  end
+
+  assign timestamp = st_q.timestamp + TsW'(ts_offset_q[best_skewed]);
 
   // ES/N0
 
@@ -341,11 +434,13 @@ module cbd_frame_sync #(
         .write_i      (esno_write),
         .write_ctx_i  (ctx_q),
         .write_pos_i  (st_q.search[PosW-1:0]),
+        .write_full_i (st_q.search[PosW]),
         .write_value_i(beat_q.value),
         .start_i      (esno_start),
         .start_ctx_i  (ctx_q),
         .oldest_pos_i (st_q.search[PosW-1:0]),
         .rotation_i   (best),
+        .skewed_i     (best_skewed),
         .qpsk_i       (qpsk),
         .uw_i         (st_q.uw),
         .busy_o       (esno_busy),
@@ -499,7 +594,7 @@ module cbd_frame_sync #(
           if (uw_found) begin
             st_d.locked    = 1'b1;
             st_d.rotation  = best;
-            st_d.search    = (PosW + 1)'(best);
+            st_d.search    = (PosW + 1)'({best_skewed, best});
             st_d.timestamp = timestamp;
             lock_d         = 1'b1;
             if (EsnoOn) begin
@@ -512,7 +607,7 @@ module cbd_frame_sync #(
             st_d.finished = 1'b1;
             status_d      = cbd_pkg::StatusLost;
             end_pending_d = 1'b1;
-          end else if (best != 2'd0 && corr_best >= scaled_thr(st_q.pilot_thr, 1'b0)) begin
+          end else if (best != 2'd0 && corr_best >= scaled_thr(st_q.pilot_thr, qpsk)) begin
             st_d.rotation = st_q.rotation + best;
             if (st_q.slips != 8'(SlipMax)) begin
               st_d.slips = st_q.slips + 1'b1;
@@ -532,34 +627,35 @@ module cbd_frame_sync #(
       StJobEnd: begin
         st_d.freq        = beat_q.freq;
         retire_pending_d = 1'b1;
-        state_d          = end_pending_q ? StFinish : StStore;
+        state_d          = StStore;
       end
 
       StOverrun: begin
         retire_pending_d = 1'b1;
+        state_d          = StStore;
         if (!st_q.finished) begin
           st_d.finished = 1'b1;
           status_d      = cbd_pkg::StatusOverrun;
-          state_d       = StFinish;
-        end else begin
-          state_d = StStore;
+          end_pending_d = 1'b1;
+        end
+      end
+
+      // The token is retired as the store ends and the finish can go in that same cycle at the
+      // earliest, so the record unit never releases a context with a token in flight
+      StStore: begin
+        step_d = step_q + 1'b1;
+        if (step_q[WordIdxW-1:0] == '1) begin
+          step_d   = '0;
+          state_d  = end_pending_q ? StFinish : StIdle;
+          retire_d = retire_pending_q;
+          init_d   = init_pending_q;
         end
       end
 
       StFinish: begin
         if (finish_ready_i) begin
           finishing_d = 1'b1;
-          state_d     = StStore;
-        end
-      end
-
-      StStore: begin
-        step_d = step_q + 1'b1;
-        if (step_q[WordIdxW-1:0] == '1) begin
-          step_d   = '0;
-          state_d  = StIdle;
-          retire_d = retire_pending_q;
-          init_d   = init_pending_q;
+          state_d     = StIdle;
         end
       end
 
@@ -580,7 +676,10 @@ module cbd_frame_sync #(
       retire_pending_q <= 1'b0;
       sum_i_q          <= '0;
       sum_q_q          <= '0;
-      ts_offset_q      <= '0;
+      sum_skew_q       <= '0;
+      sum_reflected_q  <= '0;
+      ts_offset_q      <= '{default: '0};
+      dropped_q        <= '0;
       lock_q           <= 1'b0;
       slip_q           <= 1'b0;
       retire_q         <= 1'b0;
@@ -609,10 +708,15 @@ module cbd_frame_sync #(
           ctx_q <= beat_i.tok.ctx;
         end
       end
+      if (state_q == StSymbol) begin
+        dropped_q <= st_q.window[UwLen-1][PairW-1:SoftW];
+      end
       if (state_q == StCorrelate) begin
-        sum_i_q     <= sum_i;
-        sum_q_q     <= sum_q;
-        ts_offset_q <= ts_offset;
+        sum_i_q         <= sum_i;
+        sum_q_q         <= sum_q;
+        sum_skew_q      <= sum_skew;
+        sum_reflected_q <= sum_reflected;
+        ts_offset_q     <= ts_offset;
       end
     end
   end
@@ -697,6 +801,68 @@ module cbd_frame_sync #(
   esno_only_while_waiting_a :
   assert property (esno_busy |-> state_q == StEsno)
   else $error("cbd_frame_sync: Es/N0 estimate outside its wait state");
+
+  // The back takes the tracking gains from the job after the lock, so the lock pulse of a job
+  // must leave before that job is retired
+  logic lock_owed_q;  // this job found the UW
+  logic lock_sent_q;  // and its lock pulse has left
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_owed_q <= 1'b0;
+      lock_sent_q <= 1'b0;
+    end else if (retire_o) begin
+      lock_owed_q <= 1'b0;
+      lock_sent_q <= 1'b0;
+    end else begin
+      if (lock_d) begin
+        lock_owed_q <= 1'b1;
+      end
+      if (lock_o) begin
+        lock_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  lock_before_retire_a :
+  assert property (retire_o && lock_owed_q |-> lock_sent_q)
+  else $error("cbd_frame_sync: job of context %0d retired before its lock pulse", retire_ctx_o);
+
+  lock_in_own_job_a :
+  assert property (lock_o |-> lock_owed_q && !retire_o)
+  else
+    $error(
+        "cbd_frame_sync: lock pulse of context %0d outside the job that found the UW", lock_ctx_o
+    );
+
+  // Token retired in the cycle of the finish or before it
+  logic retire_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_sent_q <= 1'b0;
+    end else if (state_q == StIdle) begin
+      retire_sent_q <= 1'b0;
+    end else if (retire_o) begin
+      retire_sent_q <= 1'b1;
+    end
+  end
+
+  retire_before_finish_a :
+  assert property (finish_valid_o && finish_ready_i |-> retire_o || retire_sent_q)
+  else $error("cbd_frame_sync: finish of context %0d ahead of its retire", ctx_q);
+
+  candidate_found_a :
+  assert property (state_q == StDecide |-> winner.valid)
+  else $error("cbd_frame_sync: no valid correlation candidate");
+
+  skewed_only_oqpsk_a :
+  assert property (st_q.locked && !oqpsk |-> !st_q.search[AlignBit])
+  else $error("cbd_frame_sync: alignment 1 outside OQPSK");
+
+  bpsk_q_zero_a :
+  assert property (state_q == StSymbol && !qpsk |-> pair[PairW-1:SoftW] == '0)
+  else $error("cbd_frame_sync: BPSK soft pair with a Q value");
 
   // One finish per context between inits
   logic [NumContexts-1:0] finished_shadow_q;

@@ -86,11 +86,12 @@ module tb_cbd_frame_sync;
     return (x + (1 << (n - 1))) >>> n;
   endfunction
 
+  // Mid-rise quantizer, floor of d / 1024 clamped to -8..7
   function automatic int soft_of(int d);
     int s;
-    s = rnd(d, 10);
+    s = int'($floor(real'(d) / 1024.0));
     if (s > 7) s = 7;
-    if (s < -7) s = -7;
+    if (s < -8) s = -8;
     return s;
   endfunction
 
@@ -111,6 +112,28 @@ module tb_cbd_frame_sync;
       end
       default: begin
         ri = -q;
+        rq = i;
+      end
+    endcase
+  endfunction
+
+  // A record value s stands for s + 1/2, so its negative is -s - 1
+  function automatic void rot_soft(int r, int i, int q, output int ri, output int rq);
+    case (r & 3)
+      0: begin
+        ri = i;
+        rq = q;
+      end
+      1: begin
+        ri = q;
+        rq = -i - 1;
+      end
+      2: begin
+        ri = -i - 1;
+        rq = -q - 1;
+      end
+      default: begin
+        ri = -q - 1;
         rq = i;
       end
     endcase
@@ -143,16 +166,19 @@ module tb_cbd_frame_sync;
     burst_cfg_t cfg;
     logic [63:0] start;
     logic [31:0] freq;
-    int window_i[$];
-    int window_q[$];
-    int value_i[$];
-    int value_q[$];
-    int pilot_i[$];
+    // Every symbol beat since the init: soft values (a, b) and derotated values
+    int soft_a[$];
+    int soft_b[$];
+    int dero_i[$];
+    int dero_q[$];
+    int pilot_i[$];  // pilot pairs, rotated by R
     int pilot_q[$];
     bit locked;
     bit finished;
     bit ending;
+    bit lock_in_job;
     status_e status;
+    int alignment;
     int rotation;
     int lock_rotation;
     int data_count;
@@ -172,21 +198,55 @@ module tb_cbd_frame_sync;
       return Cfg.enable_qpsk && cfg.mode != ModeBpsk;
     endfunction
 
+    function bit oqpsk();
+      return Cfg.enable_qpsk && cfg.mode == ModeOqpsk;
+    endfunction
+
     function int threshold(logic [7:0] thr);
       return two_components() ? thr + (thr >> 1) : thr;
     endfunction
 
-    // c(r) over pairs with pattern bits, pattern bit len-1-i for pair i
-    function int correlate(int r, int si[$], int sq[$], logic [31:0] pattern, int len);
+    function int proj(int i, int q);
+      return two_components() ? i + q : i;
+    endfunction
+
+    // Pair of beat m: (a(m), b(m)) in alignment 0, (b(m-1), -a(m)) in alignment 1, with a zero
+    // standing in for the beat before the first. A soft value is negated as -1 - a.
+    function void pair(int align, int m, output int si, output int sq, output int di,
+                       output int dq);
+      if (align == 0) begin
+        si = soft_a[m];
+        sq = soft_b[m];
+        di = dero_i[m];
+        dq = dero_q[m];
+      end else begin
+        si = (m > 0) ? soft_b[m-1] : 0;
+        sq = -1 - soft_a[m];
+        di = (m > 0) ? dero_q[m-1] : 0;
+        dq = -dero_i[m];
+      end
+    endfunction
+
+    // c(r) over the last 32 pairs, UW bit 31 for the oldest
+    function int uw_corr(int align, int r);
       int c;
-      int ri;
-      int rq;
       c = 0;
-      for (int i = 0; i < len; i++) begin
-        int u;
-        rot(r, si[si.size()-len+i], sq[sq.size()-len+i], ri, rq);
-        u = pattern[len-1-i] ? -1 : 1;
-        c += u * (two_components() ? ri + rq : ri);
+      for (int i = 0; i < 32; i++) begin
+        int si, sq, di, dq, ri, rq;
+        pair(align, soft_a.size() - 32 + i, si, sq, di, dq);
+        rot(r, si, sq, ri, rq);
+        c += (cfg.uw[31-i] ? -1 : 1) * proj(ri, rq);
+      end
+      return c;
+    endfunction
+
+    function int pilot_corr(int r);
+      int c;
+      c = 0;
+      for (int i = 0; i < 16; i++) begin
+        int ri, rq;
+        rot(r, pilot_i[i], pilot_q[i], ri, rq);
+        c += (cfg.pilot[15-i] ? -1 : 1) * proj(ri, rq);
       end
       return c;
     endfunction
@@ -200,11 +260,10 @@ module tb_cbd_frame_sync;
       sa = 0;
       energy = 0;
       for (int i = 0; i < 32; i++) begin
-        int ri;
-        int rq;
-        int u;
+        int si, sq, di, dq, ri, rq, u;
         longint p;
-        rot(rotation, value_i[i], value_q[i], ri, rq);
+        pair(alignment, soft_a.size() - 32 + i, si, sq, di, dq);
+        rot(rotation, di, dq, ri, rq);
         u = cfg.uw[31-i] ? -1 : 1;
         if (two_components()) begin
           p = (longint'(u) * (ri + rq) * 181) >>> 8;
@@ -212,7 +271,7 @@ module tb_cbd_frame_sync;
           p = u * ri;
         end
         sa += p;
-        energy += longint'(value_i[i]) * value_i[i] + longint'(value_q[i]) * value_q[i];
+        energy += longint'(ri) * ri + longint'(rq) * rq;
       end
       num = sa * sa;
       den = 32 * energy - num;
@@ -224,13 +283,26 @@ module tb_cbd_frame_sync;
 
   context_model models[NumContextsMax];
 
+  typedef struct {
+    int ctx;
+    bit after_lock;  // the job found the UW, so its lock pulse comes first
+  } retire_t;
+
+  typedef struct {
+    header_t header;
+    int retires;  // retires of the context due by the finish
+  } finish_t;
+
   rec_write_t exp_writes[$];
-  header_t exp_finishes[$];
+  finish_t exp_finishes[$];
+  int exp_retire_count[NumContextsMax];
   int exp_locks[$];
-  int exp_retires[$];
+  retire_t exp_retires[$];
   int exp_finishing[$];
   int exp_inits[$];
   int exp_slips = 0;
+  int lock_alignment[int];  // by burst, as the model found it
+  int lock_corr[int][8];  // c of {alignment, r} at lock, by burst
 
   function automatic header_t model_header(int ctx);
     header_t h;
@@ -257,82 +329,90 @@ module tb_cbd_frame_sync;
   function automatic void model_finish(int ctx, status_e status);
     models[ctx].finished = 1'b1;
     models[ctx].status   = status;
+    models[ctx].ending   = 1'b1;
   endfunction
 
-  function automatic void model_symbol(int ctx, back_beat_t b);
+  function automatic void model_search(int ctx, int burst, back_beat_t b);
     context_model m;
-    int si;
-    int sq;
+    int best_align;
+    int best;
+    int best_c;
+    m = models[ctx];
+    if (m.soft_a.size() < 32) return;
+
+    // Largest c, on a tie the lower alignment and then the lower r
+    best_align = 0;
+    best = 0;
+    best_c = m.uw_corr(0, 0);
+    for (int align = 0; align < (m.oqpsk() ? 2 : 1); align++) begin
+      for (int r = 0; r < 4; r++) begin
+        int c;
+        c = m.uw_corr(align, r);
+        lock_corr[burst][4*align+r] = c;
+        if (c > best_c) begin
+          best_align = align;
+          best = r;
+          best_c = c;
+        end
+      end
+    end
+    if (best_c < m.threshold(m.cfg.uw_thr)) return;
+
+    begin
+      logic [31:0] span;
+      logic [31:0] tau_uw;
+      m.locked = 1'b1;
+      m.lock_in_job = 1'b1;
+      m.alignment = best_align;
+      m.rotation = best;
+      m.lock_rotation = best;
+      span = !m.oqpsk() ? 32'(124 << 16) : (best_align == 1) ? 32'(130 << 16) : 32'(128 << 16);
+      tau_uw = b.tau - span;
+      if (m.cfg.rate == Rate4800) begin
+        m.timestamp = {m.start, 8'd0} + 72'(tau_uw >> 6) - 72'd19584;
+      end else begin
+        m.timestamp = {m.start, 8'd0} + 72'(tau_uw >> 5) - 72'd34944;
+      end
+      m.esn0 = Cfg.enable_esn0 ? m.estimate_esn0() : 0;
+      exp_locks.push_back(ctx);
+      lock_alignment[burst] = best_align;
+    end
+  endfunction
+
+  function automatic void model_symbol(int ctx, int burst, back_beat_t b);
+    context_model m;
+    int si, sq, di, dq;
     m = models[ctx];
     if (m.finished) return;
-    si = soft_of(b.value.i);
-    sq = soft_of(b.value.q);
+    if (!m.locked && b.index >= m.cfg.uw_limit) begin
+      model_finish(ctx, StatusNoUw);
+      return;
+    end
 
+    // BPSK takes only di for its soft values
+    m.soft_a.push_back(soft_of(b.value.i));
+    m.soft_b.push_back(m.two_components() ? soft_of(b.value.q) : 0);
+    m.dero_i.push_back(b.value.i);
+    m.dero_q.push_back(b.value.q);
     if (!m.locked) begin
-      if (b.index >= m.cfg.uw_limit) begin
-        model_finish(ctx, StatusNoUw);
-        m.ending = 1'b1;
-        return;
-      end
-      m.window_i.push_back(si);
-      m.window_q.push_back(sq);
-      m.value_i.push_back(b.value.i);
-      m.value_q.push_back(b.value.q);
-      if (m.window_i.size() > 32) begin
-        void'(m.window_i.pop_front());
-        void'(m.window_q.pop_front());
-        void'(m.value_i.pop_front());
-        void'(m.value_q.pop_front());
-      end
-      if (m.window_i.size() == 32) begin
-        int best;
-        int best_c;
-        best   = 0;
-        best_c = m.correlate(0, m.window_i, m.window_q, m.cfg.uw, 32);
-        for (int r = 1; r < 4; r++) begin
-          int c;
-          c = m.correlate(r, m.window_i, m.window_q, m.cfg.uw, 32);
-          if (c > best_c) begin
-            best   = r;
-            best_c = c;
-          end
-        end
-        if (best_c >= m.threshold(m.cfg.uw_thr)) begin
-          logic [31:0] tau_uw;
-          m.locked = 1'b1;
-          m.rotation = best;
-          m.lock_rotation = best;
-          tau_uw = b.tau - ((m.cfg.mode == ModeOqpsk && Cfg.enable_qpsk) ? 32'(128 << 16) :
-              32'(124 << 16));
-          if (m.cfg.rate == Rate4800) begin
-            m.timestamp = {m.start, 8'd0} + 72'(tau_uw >> 6) - 72'd19584;
-          end else begin
-            m.timestamp = {m.start, 8'd0} + 72'(tau_uw >> 5) - 72'd34944;
-          end
-          m.esn0 = Cfg.enable_esn0 ? m.estimate_esn0() : 0;
-          exp_locks.push_back(ctx);
-        end
-      end
-    end else if (m.in_pilot) begin
-      m.pilot_i.push_back(si);
-      m.pilot_q.push_back(sq);
+      model_search(ctx, burst, b);
+      return;
+    end
+
+    m.pair(m.alignment, m.soft_a.size() - 1, si, sq, di, dq);
+    if (m.in_pilot) begin
+      int ri, rq;
+      rot(m.rotation, si, sq, ri, rq);
+      m.pilot_i.push_back(ri);
+      m.pilot_q.push_back(rq);
       if (m.pilot_i.size() == 16) begin
         int best;
         int best_c;
-        int pi[$];
-        int pq[$];
-        for (int k = 0; k < 16; k++) begin
-          int ri;
-          int rq;
-          rot(m.rotation, m.pilot_i[k], m.pilot_q[k], ri, rq);
-          pi.push_back(ri);
-          pq.push_back(rq);
-        end
         best   = 0;
-        best_c = m.correlate(0, pi, pq, 32'(m.cfg.pilot), 16);
+        best_c = m.pilot_corr(0);
         for (int r = 1; r < 4; r++) begin
           int c;
-          c = m.correlate(r, pi, pq, 32'(m.cfg.pilot), 16);
+          c = m.pilot_corr(r);
           if (c > best_c) begin
             best   = r;
             best_c = c;
@@ -343,8 +423,7 @@ module tb_cbd_frame_sync;
         m.pilot_q.delete();
         if (best_c < m.threshold(m.cfg.loss_thr)) begin
           model_finish(ctx, StatusLost);
-          m.ending = 1'b1;
-        end else if (best != 0 && best_c >= m.cfg.pilot_thr) begin
+        end else if (best != 0 && best_c >= m.threshold(m.cfg.pilot_thr)) begin
           m.rotation = (m.rotation + best) & 3;
           if (m.slips < 255) m.slips++;
           exp_slips++;
@@ -352,9 +431,8 @@ module tb_cbd_frame_sync;
       end
     end else begin
       rec_write_t w;
-      int ri;
-      int rq;
-      rot(m.rotation, si, sq, ri, rq);
+      int ri, rq;
+      rot_soft(m.rotation, si, sq, ri, rq);
       w.ctx  = CtxW'(ctx);
       w.addr = PayloadW'(m.data_count);
       w.data = m.two_components() ? {4'(rq), 4'(ri)} : {4'd0, 4'(ri)};
@@ -362,40 +440,44 @@ module tb_cbd_frame_sync;
       m.data_count++;
       if (m.data_count == m.cfg.payload_len) begin
         model_finish(ctx, StatusOk);
-        m.ending = 1'b1;
       end else if (m.data_count % 256 == 0) begin
         m.in_pilot = 1'b1;
       end
     end
   endfunction
 
-  function automatic void model_beat(back_beat_t b);
+  function automatic void model_beat(back_beat_t b, int burst);
     int ctx;
     ctx = b.tok.ctx;
     case (b.kind)
       BackToken: begin
         if (b.tok.kind == TokInit) begin
           models[ctx] = new(b.tok);
-          exp_retires.push_back(ctx);
+          exp_retires.push_back('{ctx, 1'b0});
+          exp_retire_count[ctx]++;
           exp_inits.push_back(ctx);
         end else if (b.tok.kind == TokAbort || b.tok.void_job) begin
+          exp_retires.push_back('{ctx, 1'b0});
+          exp_retire_count[ctx]++;
           if (!models[ctx].finished) begin
             model_finish(ctx, StatusOverrun);
-            exp_finishes.push_back(model_header(ctx));
+            models[ctx].ending = 1'b0;
+            exp_finishes.push_back('{model_header(ctx), exp_retire_count[ctx]});
             exp_finishing.push_back(ctx);
           end
-          exp_retires.push_back(ctx);
         end
       end
-      BackSymbol: model_symbol(ctx, b);
+      BackSymbol: model_symbol(ctx, burst, b);
       default: begin
         models[ctx].freq = b.freq;
+        exp_retires.push_back('{ctx, models[ctx].lock_in_job});
+        exp_retire_count[ctx]++;
+        models[ctx].lock_in_job = 1'b0;
         if (models[ctx].ending) begin
           models[ctx].ending = 1'b0;
-          exp_finishes.push_back(model_header(ctx));
+          exp_finishes.push_back('{model_header(ctx), exp_retire_count[ctx]});
           exp_finishing.push_back(ctx);
         end
-        exp_retires.push_back(ctx);
       end
     endcase
   endfunction
@@ -415,19 +497,30 @@ module tb_cbd_frame_sync;
     rate_e rate;
     int payload;
     int channel_rotation;  // rotation of the channel at the UW
+    bit skewed;  // OQPSK beats paired as in alignment 1
     bit send_uw;
     int preamble;  // symbols ahead of the UW
     int slip_block;  // pilot block from which the channel turns further, -1 for none
     int slip_turn;
-    int lost_block;  // pilot block sent without signal, -1 for none
+    int weak_block;  // pilot block sent at weak_amplitude, -1 for none
+    int weak_amplitude;  // zero for no signal
     int noise;  // peak of the uniform noise per component
     int amplitude;  // per component, zero for the nominal 4096 or 2896
     bit q_only;  // every symbol on Q alone, so that c(0) and c(1) tie
-    int pilot_amplitude;  // of the lost block, zero for no signal
+    bit q_zero;  // Q held at zero, so that the OQPSK alignments tie
+    int bpsk_q;  // BPSK Q amplitude, following the I bit
+    bit sweep;  // payload amplitudes from the quantizer sweep table
+    bit tie_window;  // UW beats set so that (0, 1) and (1, 0) tie
     bit check_bits;
+    int unchecked_first;  // data symbols whose bits are not checked, -1 for none
+    int unchecked_last;
     int q_offset;  // constant added to Q, for a known Es/N0
     int extra;  // symbols after the burst's end
     int uw_limit;
+    logic [31:0] uw;
+    logic [7:0] uw_thr;
+    logic [7:0] pilot_thr;
+    logic [7:0] loss_thr;
     ending_e ending;
     int cut_job;  // symbol job replaced by the abort or void token
     bit abort_after;  // abort token after the last job
@@ -438,6 +531,7 @@ module tb_cbd_frame_sync;
     status_e want_status;
     int want_symbols;
     int want_rotation;
+    int want_alignment;
     int want_slips;
     int want_esn0;  // -1 when only the model decides
     bit want_finish;
@@ -446,6 +540,34 @@ module tb_cbd_frame_sync;
   } burst_t;
 
   typedef struct {back_beat_t beats[$];} job_t;
+
+  // Payload magnitudes across the quantizer steps and both clamps
+  localparam int SweepTable[24] = '{
+      1,
+      1023,
+      1024,
+      1025,
+      2047,
+      2048,
+      3071,
+      3072,
+      4095,
+      4096,
+      5119,
+      5120,
+      6143,
+      6144,
+      7167,
+      7168,
+      7169,
+      8191,
+      8192,
+      8193,
+      9000,
+      20000,
+      32767,
+      32768
+  };
 
   burst_t bursts[$];
   bit payload_i[int][$];  // transmitted data bits by burst
@@ -483,11 +605,11 @@ module tb_cbd_frame_sync;
     t.cfg.rate = b.rate;
     t.cfg.segment = 2'(ctx);
     t.cfg.payload_len = PayloadW'(b.payload);
-    t.cfg.uw = DefaultUw;
+    t.cfg.uw = b.uw;
     t.cfg.pilot = DefaultPilot;
-    t.cfg.uw_thr = 8'h60;
-    t.cfg.pilot_thr = 8'h30;
-    t.cfg.loss_thr = 8'h18;
+    t.cfg.uw_thr = b.uw_thr;
+    t.cfg.pilot_thr = b.pilot_thr;
+    t.cfg.loss_thr = b.loss_thr;
     t.cfg.uw_limit = 12'(b.uw_limit);
     return t;
   endfunction
@@ -514,9 +636,10 @@ module tb_cbd_frame_sync;
     int xq[$];
     int rotations[$];
     bit silent[$];
+    iq_t symbols[$];
     token_t tok;
     job_t job;
-    int symbol;
+    int beat;
     int symbol_jobs;
     bit cut;
 
@@ -531,12 +654,14 @@ module tb_cbd_frame_sync;
     amp = (b.amplitude != 0) ? b.amplitude : (two ? Diagonal : Amplitude);
     end_position = -1;
 
-    // Preamble, alternating
+    // Preamble, alternating from -s0, on I alone for OQPSK
     for (int k = 0; k < b.preamble; k++) begin
       int u;
-      u = (k % 2 == 0) ? 1 : -1;
+      int uq;
+      u  = (k % 2 == 0) ? -1 : 1;
+      uq = (b.mode == ModeOqpsk) ? 1 : u;
       xi.push_back(b.q_only ? 0 : u * amp);
-      xq.push_back(two ? u * amp : 0);
+      xq.push_back(two ? (b.q_zero ? 0 : uq * amp) : u * b.bpsk_q);
       rotations.push_back(r);
       silent.push_back(1'b0);
     end
@@ -545,9 +670,11 @@ module tb_cbd_frame_sync;
     uw_first_index[id] = first + xi.size();
     for (int k = 0; k < 32; k++) begin
       int u;
-      u = (b.send_uw ? DefaultUw[31-k] : $urandom_range(1)) ? -1 : 1;
+      int uq;
+      u  = (b.send_uw ? b.uw[31-k] : $urandom_range(1)) ? -1 : 1;
+      uq = b.send_uw ? u : ($urandom_range(1) ? -1 : 1);
       xi.push_back(b.q_only ? 0 : u * amp);
-      xq.push_back(two ? (b.send_uw ? u : ($urandom_range(1) ? -1 : 1)) * amp : 0);
+      xq.push_back(two ? (b.q_zero ? 0 : uq * amp) : u * b.bpsk_q);
       rotations.push_back(r);
       silent.push_back(1'b0);
     end
@@ -558,12 +685,16 @@ module tb_cbd_frame_sync;
     while (data < b.payload) begin
       bit bi;
       bit bq;
+      int amp_i;
+      int amp_q;
       bi = $urandom_range(1);
       bq = two ? $urandom_range(1) : 1'b0;
+      amp_i = b.sweep ? SweepTable[data%24] : amp;
+      amp_q = b.sweep ? SweepTable[(data+7)%24] : amp;
       payload_i[id].push_back(bi);
       payload_q[id].push_back(bq);
-      xi.push_back(b.q_only ? 0 : (bi ? -1 : 1) * amp);
-      xq.push_back(two ? (bq ? -1 : 1) * amp : 0);
+      xi.push_back(b.q_only ? 0 : (bi ? -amp_i : amp_i));
+      xq.push_back(two ? (b.q_zero ? 0 : (bq ? -amp_q : amp_q)) : (bi ? -1 : 1) * b.bpsk_q);
       rotations.push_back(r);
       silent.push_back(1'b0);
       data++;
@@ -576,13 +707,15 @@ module tb_cbd_frame_sync;
           int u;
           int pilot_amp;
           u = DefaultPilot[15-k] ? -1 : 1;
-          pilot_amp = (block == b.lost_block) ? b.pilot_amplitude : amp;
+          pilot_amp = (block == b.weak_block) ? b.weak_amplitude : amp;
           xi.push_back(b.q_only ? 0 : u * pilot_amp);
-          xq.push_back(two ? u * pilot_amp : 0);
+          xq.push_back(two ? (b.q_zero ? 0 : u * pilot_amp) : u * b.bpsk_q);
           rotations.push_back(r);
-          silent.push_back(block == b.lost_block && b.pilot_amplitude == 0);
+          silent.push_back(block == b.weak_block && b.weak_amplitude == 0);
         end
-        if (block == b.lost_block && end_position < 0) end_position = xi.size() - 1;
+        if (block == b.weak_block && b.want_status == StatusLost && end_position < 0) begin
+          end_position = xi.size() - 1;
+        end
         block++;
       end
     end
@@ -598,6 +731,49 @@ module tb_cbd_frame_sync;
       rotations.push_back(r);
       silent.push_back(1'b0);
     end
+
+    // Channel and noise per symbol
+    foreach (xi[k]) begin
+      if (silent[k]) begin
+        symbols.push_back(make_value(0, 0, 0, b.noise, 0));
+      end else begin
+        symbols.push_back(make_value(xi[k], xq[k], rotations[k], b.noise, b.q_offset));
+      end
+    end
+
+    // Directed UW beats for the tie of (0, 1) and (1, 0). With a = -4 u on every UW beat both
+    // take 128 from the I values. b = u on three UW beats whose next bit differs and on four whose
+    // next bit is equal, and zero elsewhere, adds 7 to c(0, 1) and 4 - 3 = 1 to c(1, 0), which
+    // also gains 6 from the -1 of the negated soft values for the UW's 19 ones. Both come to 135.
+    if (b.tie_window) begin
+      int same;
+      int differ;
+      int u0;
+      same = 0;
+      differ = 0;
+      u0 = b.preamble;
+      symbols[u0-1].q = 16'sd512;
+      for (int i = 0; i < 32; i++) begin
+        int u;
+        int u_next;
+        bit pick;
+        u = b.uw[31-i] ? -1 : 1;
+        u_next = (i < 31 && b.uw[30-i]) ? -1 : 1;
+        pick = 1'b0;
+        if (i < 31 && u_next == u && same < 4) begin
+          same++;
+          pick = 1'b1;
+        end else if (i < 31 && u_next != u && differ < 3) begin
+          differ++;
+          pick = 1'b1;
+        end
+        symbols[u0+i].i = 16'(-u * 4096);
+        symbols[u0+i].q = pick ? 16'(1024 * u + 512) : 16'sd512;
+      end
+    end
+
+    // In alignment 1 a symbol's pair is complete one beat later, with its Q
+    if (b.skewed) end_position++;
 
     // DDS word of the job in which the burst ends, one step per symbol job
     if (!b.send_uw || b.want_status == StatusNoUw) end_position = b.uw_limit - first;
@@ -624,10 +800,10 @@ module tb_cbd_frame_sync;
     end
 
     // Symbol jobs, with the DDS word moving by one per job
-    symbol = 0;
+    beat = 0;
     symbol_jobs = 0;
     cut = 1'b0;
-    while (symbol < count && !cut) begin
+    while (beat < count && !cut) begin
       back_beat_t e;
       job.beats.delete();
       if (b.ending != EndNatural && symbol_jobs == b.cut_job) begin
@@ -643,25 +819,26 @@ module tb_cbd_frame_sync;
       if (b.job_tokens) begin
         job.beats.push_back(token_beat(make_token(TokJob, b.ctx, b)));
       end
-      for (int k = 0; k < per_job && symbol < count; k++) begin
+      for (int k = 0; k < per_job && beat < count; k++) begin
         back_beat_t s;
         int index;
         s = '0;
         s.kind = BackSymbol;
         s.tok = make_token(TokJob, b.ctx, b);
-        index = first + symbol;
+        index = first + beat;
         s.index = SymbolW'(index);
-        s.tau = 32'(4 * index) << 16;
-        if (b.mode == ModeOqpsk) begin
-          s.tau = 32'(4 * (index + 1)) << 16;
-        end
-        if (silent[symbol]) begin
-          s.value = make_value(0, 0, 0, b.noise, 0);
+        // The I of the symbol at index n is centred on MF sample 4 n, its OQPSK Q two later. Half
+        // a symbol late, a beat carries the negated Q of one symbol and the I of the next.
+        if (b.skewed) begin
+          s.tau = 32'(4 * index + 2) << 16;
+          s.value.i = 16'(saturate16((beat > 0) ? -int'(symbols[beat-1].q) : -amp));
+          s.value.q = symbols[beat].i;
         end else begin
-          s.value = make_value(xi[symbol], xq[symbol], rotations[symbol], b.noise, b.q_offset);
+          s.tau   = 32'(4 * ((b.mode == ModeOqpsk) ? index + 1 : index)) << 16;
+          s.value = symbols[beat];
         end
         job.beats.push_back(s);
-        symbol++;
+        beat++;
       end
       e = '0;
       e.kind = BackJobEnd;
@@ -694,7 +871,7 @@ module tb_cbd_frame_sync;
           foreach (job.beats[k]) begin
             stream.push_back(job.beats[k]);
             stream_burst.push_back(id);
-            model_beat(job.beats[k]);
+            model_beat(job.beats[k], id);
           end
           pending = 1'b1;
         end
@@ -710,19 +887,30 @@ module tb_cbd_frame_sync;
     b.rate = rate;
     b.payload = 100;
     b.channel_rotation = 0;
+    b.skewed = 1'b0;
     b.send_uw = 1'b1;
     b.preamble = 32;
     b.slip_block = -1;
     b.slip_turn = 0;
-    b.lost_block = -1;
+    b.weak_block = -1;
+    b.weak_amplitude = 0;
     b.noise = 300;
     b.amplitude = 0;
     b.q_only = 1'b0;
-    b.pilot_amplitude = 0;
+    b.q_zero = 1'b0;
+    b.bpsk_q = 0;
+    b.sweep = 1'b0;
+    b.tie_window = 1'b0;
     b.check_bits = 1'b1;
+    b.unchecked_first = -1;
+    b.unchecked_last = -1;
     b.q_offset = 0;
     b.extra = 6;
     b.uw_limit = 288;
+    b.uw = DefaultUw;
+    b.uw_thr = 8'd80;
+    b.pilot_thr = 8'd48;
+    b.loss_thr = 8'd24;
     b.ending = EndNatural;
     b.cut_job = 0;
     b.abort_after = 1'b0;
@@ -732,11 +920,22 @@ module tb_cbd_frame_sync;
     b.want_status = StatusOk;
     b.want_symbols = 100;
     b.want_rotation = 0;
+    b.want_alignment = 0;
     b.want_slips = 0;
     b.want_esn0 = -1;
     b.want_finish = 1'b1;
     b.check_timestamp = 1'b0;
     return b;
+  endfunction
+
+  // Es/N0 field from Sa and E
+  function automatic int esn0_of(longint sa, longint energy);
+    longint num;
+    longint den;
+    num = sa * sa;
+    den = 32 * energy - num;
+    if (den <= 0) den = 1;
+    return saturate16(((log2_fixed(num) - log2_fixed(den)) * 771 + 2048) >>> 12);
   endfunction
 
   // SCENARIOS
@@ -756,6 +955,7 @@ module tb_cbd_frame_sync;
       b = default_burst("oqpsk rotation 3", 4, ModeOqpsk, Rate4800);
       b.channel_rotation = 3;
       b.want_rotation = 3;
+      b.check_timestamp = 1'b1;
       bursts.push_back(b);
     end
     b = default_burst("bpsk rotation 0", 5, ModeBpsk, Rate4800);
@@ -765,6 +965,7 @@ module tb_cbd_frame_sync;
     b = default_burst("bpsk rotation 2", 6, ModeBpsk, Rate2400);
     b.channel_rotation = 2;
     b.want_rotation = 2;
+    b.check_timestamp = 1'b1;
     bursts.push_back(b);
 
     // No UW before the default limit and before a lower one
@@ -781,7 +982,8 @@ module tb_cbd_frame_sync;
     b.want_symbols = 0;
     bursts.push_back(b);
 
-    // Pilot blocks: a quarter-turn slip re-resolved, a half-turn slip, and a collapse
+    // Pilot blocks: a quarter-turn slip re-resolved, a half-turn slip, and a collapse. The header
+    // keeps the rotation found at lock.
     if (Cfg.enable_qpsk) begin
       b = default_burst("qpsk slip at block 0", 9, ModeQpsk, Rate4800);
       b.payload = 700;
@@ -794,7 +996,7 @@ module tb_cbd_frame_sync;
       bursts.push_back(b);
       b = default_burst("qpsk lost at block 1", 10, ModeQpsk, Rate2400);
       b.payload = 800;
-      b.lost_block = 1;
+      b.weak_block = 1;
       b.want_status = StatusLost;
       b.want_symbols = 512;
       bursts.push_back(b);
@@ -808,7 +1010,7 @@ module tb_cbd_frame_sync;
     bursts.push_back(b);
     b = default_burst("bpsk lost at block 0", 12, ModeBpsk, Rate4800);
     b.payload = 300;
-    b.lost_block = 0;
+    b.weak_block = 0;
     b.want_status = StatusLost;
     b.want_symbols = 256;
     bursts.push_back(b);
@@ -845,8 +1047,9 @@ module tb_cbd_frame_sync;
     b.start = 64'h10_0000;
     bursts.push_back(b);
 
-    // Known Es/N0: BPSK at 4096 with Q held at 1024 gives Sa^2 = 2^34 and 32 E - Sa^2 = 2^30,
-    // so (L(Num) - L(Den)) * 771 / 4096 = 1024 * 771 / 4096 = 192.75, read as 193.
+    // Known Es/N0: BPSK at 4096 with dq held at 1024 gives Sa^2 = 2^34 and 32 E - Sa^2 = 2^30,
+    // so (L(Num) - L(Den)) * 771 / 4096 = 1024 * 771 / 4096 = 192.75, read as 193. Without dq
+    // in E the estimate would saturate.
     b = default_burst("bpsk known es/n0", 17, ModeBpsk, Rate4800);
     b.noise = 0;
     b.q_offset = 1024;
@@ -860,22 +1063,65 @@ module tb_cbd_frame_sync;
       bursts.push_back(b);
     end
 
-    // Thresholds: a QPSK UW at soft 2 stays below 1.5 T, a BPSK UW at soft 3 meets T exactly,
-    // and a QPSK pilot block at soft 1 falls between the loss threshold and 1.5 times it
+    // BPSK Q on the UW pattern at 7168 would win rotation 1 if frame sync used it
+    b = default_burst("bpsk q ignored", 27, ModeBpsk, Rate2400);
+    b.bpsk_q = 7168;
+    b.payload = 300;
+    b.want_symbols = 300;
+    bursts.push_back(b);
+
+    // UW threshold 80 exactly: BPSK at 2560 gives 13 * 2 + 19 * 3 = 83 for the default UW
+    b = default_burst("bpsk uw at threshold", 23, ModeBpsk, Rate4800);
+    b.amplitude = 2560;
+    b.noise = 0;
+    b.uw_thr = 8'd83;
+    bursts.push_back(b);
+    b = default_burst("bpsk uw one below threshold", 23, ModeBpsk, Rate4800);
+    b.amplitude = 2560;
+    b.noise = 0;
+    b.uw_thr = 8'd84;
+    b.want_status = StatusNoUw;
+    b.want_symbols = 0;
+    b.start = 64'h20_0000;
+    bursts.push_back(b);
+
+    // Scaled thresholds. A QPSK UW at 1536 gives 2 * (13 + 19 * 2) = 102, which meets 80 but not
+    // 120, and meets 68 scaled to 102. A QPSK pilot block at 1024 gives 32, between the loss
+    // threshold 24 and 36. One at 1536 turned a quarter gives 48, between 48 and 72, so it is
+    // not re-resolved, and the next block at full amplitude (80) is.
     if (Cfg.enable_qpsk) begin
       b = default_burst("qpsk uw below scaled threshold", 20, ModeQpsk, Rate4800);
-      b.amplitude = 2048;
+      b.amplitude = 1536;
       b.noise = 0;
       b.want_status = StatusNoUw;
       b.want_symbols = 0;
       bursts.push_back(b);
+      b = default_burst("qpsk uw at scaled threshold", 20, ModeQpsk, Rate4800);
+      b.amplitude = 1536;
+      b.noise = 0;
+      b.uw_thr = 8'd68;
+      b.check_bits = 1'b1;
+      b.start = 64'h30_0000;
+      bursts.push_back(b);
       b = default_burst("qpsk weak pilot block", 21, ModeQpsk, Rate4800);
       b.payload = 300;
-      b.lost_block = 0;
-      b.pilot_amplitude = 1024;
+      b.weak_block = 0;
+      b.weak_amplitude = 1024;
       b.noise = 0;
       b.want_status = StatusLost;
       b.want_symbols = 256;
+      bursts.push_back(b);
+      b = default_burst("qpsk pilot between thresholds", 28, ModeQpsk, Rate4800);
+      b.payload = 700;
+      b.want_symbols = 700;
+      b.noise = 0;
+      b.slip_block = 0;
+      b.slip_turn = 1;
+      b.weak_block = 0;
+      b.weak_amplitude = 1536;
+      b.want_slips = 1;
+      b.unchecked_first = 256;
+      b.unchecked_last = 511;
       bursts.push_back(b);
       b = default_burst("qpsk tie of rotations 0 and 1", 22, ModeQpsk, Rate2400);
       b.q_only = 1'b1;
@@ -884,26 +1130,115 @@ module tb_cbd_frame_sync;
       b.check_bits = 1'b0;
       bursts.push_back(b);
     end
-    b = default_burst("bpsk uw at threshold", 23, ModeBpsk, Rate4800);
-    b.amplitude = 3072;
-    b.noise = 0;
-    bursts.push_back(b);
 
-    // Soft values on a rounding half (3.5 and -3.5) and past the clamp
-    b = default_burst("bpsk rounding half", 24, ModeBpsk, Rate4800);
-    b.amplitude = 3584;
+    // OQPSK settled half a symbol off, at every rotation and both rates, with a pilot block
+    if (Cfg.enable_qpsk) begin
+      for (int r = 0; r < 4; r++) begin
+        b = default_burst(
+            $sformatf(
+                "oqpsk alignment 1 rotation %0d", r
+            ),
+            29,
+            ModeOqpsk,
+            r[0] ? Rate2400 : Rate4800
+        );
+        b.skewed = 1'b1;
+        b.payload = 300;
+        b.want_symbols = 300;
+        b.channel_rotation = r;
+        b.want_rotation = r;
+        b.want_alignment = 1;
+        b.check_timestamp = 1'b1;
+        b.start = 64'h0000_0002_0000_0000 + 64'(r * 65536);
+        bursts.push_back(b);
+      end
+      b = default_burst("oqpsk alignment 1 slip at block 0", 30, ModeOqpsk, Rate4800);
+      b.skewed = 1'b1;
+      b.payload = 600;
+      b.want_symbols = 600;
+      b.channel_rotation = 2;
+      b.want_rotation = 2;
+      b.want_alignment = 1;
+      b.slip_block = 0;
+      b.slip_turn = 3;
+      b.want_slips = 1;
+      bursts.push_back(b);
+
+      // Noise-free at 2896 every rotated pair is (2896 u, 2896 u), so
+      // p(i) = (5792 * 181) >>> 8 = 4095 and E = 32 * 2 * 2896^2
+      b = default_burst("oqpsk alignment 1 known es/n0", 31, ModeOqpsk, Rate4800);
+      b.skewed = 1'b1;
+      b.noise = 0;
+      b.channel_rotation = 1;
+      b.want_rotation = 1;
+      b.want_alignment = 1;
+      b.want_esn0 = Cfg.enable_esn0 ? esn0_of(32 * 4095, 64 * 2896 * 2896) : 0;
+      bursts.push_back(b);
+
+      // Alignment 1 at exactly 1.5 T. The UW 0x9ACF_FC1D has 20 ones and starts with 1, 0, so
+      // its first pair depends on the Q of the beat that has just left the window. Noise-free at
+      // 2896 the soft values are 2 and -3, and c = 2 * (12 * 2 + 20 * 3) = 168 = 112 + 56.
+      b = default_burst("oqpsk alignment 1 uw at threshold", 31, ModeOqpsk, Rate4800);
+      b.skewed = 1'b1;
+      b.noise = 0;
+      b.uw = 32'h9ACF_FC1D;
+      b.uw_thr = 8'd112;
+      b.want_alignment = 1;
+      b.check_timestamp = 1'b1;
+      b.start = 64'h60_0000;
+      bursts.push_back(b);
+
+      // A tie of (0, 1) with (1, 0) goes to the lower alignment, not to the lower r
+      b = default_burst("oqpsk tie of (0, 1) and (1, 0)", 30, ModeOqpsk, Rate4800);
+      b.tie_window = 1'b1;
+      b.noise = 0;
+      b.uw_thr = 8'd90;  // scaled to 135
+      b.want_rotation = 1;
+      b.check_bits = 1'b0;
+      b.check_timestamp = 1'b1;
+      b.start = 64'h70_0000;
+      bursts.push_back(b);
+
+      // With Q at zero and a UW of 16 ones, whose u sum to zero, c of (0, 0), (0, 3), (1, 2) and
+      // (1, 3) are equal and alignment 0 wins
+      b = default_burst("oqpsk tie of alignments", 31, ModeOqpsk, Rate2400);
+      b.q_zero = 1'b1;
+      b.uw = 32'h1ACF_1C1D;
+      b.amplitude = 4096;
+      b.noise = 0;
+      b.check_bits = 1'b0;
+      b.check_timestamp = 1'b1;
+      b.start = 64'h40_0000;
+      bursts.push_back(b);
+    end
+
+    // Soft values across every quantizer step and the clamps, rotated by ~s in the record
+    b = default_burst("bpsk quantizer sweep", 24, ModeBpsk, Rate4800);
+    b.sweep = 1'b1;
     b.noise = 0;
+    b.channel_rotation = 2;
+    b.want_rotation = 2;
     bursts.push_back(b);
     b = default_burst("bpsk clamp", 25, ModeBpsk, Rate2400);
     b.amplitude = 30000;
     b.noise = 2000;
     bursts.push_back(b);
     if (Cfg.enable_qpsk) begin
+      // At full scale a UW shifted by one symbol passes 120, so the threshold is raised
       b = default_burst("qpsk full scale", 26, ModeQpsk, Rate4800);
       b.amplitude = 32767;
       b.noise = 0;
+      b.uw_thr = 8'd255;
+      b.check_timestamp = 1'b1;
       b.channel_rotation = 1;
       b.want_rotation = 1;
+      bursts.push_back(b);
+      b = default_burst("qpsk quantizer sweep", 26, ModeQpsk, Rate2400);
+      b.sweep = 1'b1;
+      b.noise = 0;
+      b.channel_rotation = 3;
+      b.want_rotation = 3;
+      b.start = 64'h50_0000;
       bursts.push_back(b);
     end
 
@@ -952,30 +1287,54 @@ module tb_cbd_frame_sync;
     end
   end
 
-  // Cycles per job from its first beat to its retire, for jobs of four symbols
+  // Cycles per job from its first beat to its retire, for jobs of four symbols and for jobs that
+  // found the UW
   int unsigned job_symbols = 0;
+  bit job_locked = 1'b0;
+  int unsigned lock_jobs = 0;
+  int unsigned lock_cycles_max = 0;
+  longint unsigned lock_cycles_sum = 0;
+
+  // The next job's first beat can be taken in the cycle of the retire. Cycles in which frame sync
+  // waits for a beat the driver holds back are counted apart.
+  int unsigned job_waits = 0;
+  int unsigned lock_own_max = 0;
+  longint unsigned lock_own_sum = 0;
 
   always @(posedge clk) begin
-    if (beat_valid && beat_ready) begin
-      if (!job_timing && beat.kind != BackToken) begin
-        job_timing <= 1'b1;
-        job_start_cycle <= cycle;
-        job_symbols <= 0;
-      end
-      if (beat.kind == BackSymbol) begin
-        job_symbols <= job_timing ? job_symbols + 1 : 1;
-      end
-    end
-    if (retire && job_timing) begin
-      job_timing <= 1'b0;
+    bit timing;
+    timing = job_timing;
+    if (retire && timing) begin
+      int unsigned spent;
+      spent  = cycle - job_start_cycle;
+      timing = 1'b0;
       if (job_symbols == 4) begin
-        int unsigned spent;
-        spent = cycle - job_start_cycle;
         jobs_timed++;
         job_cycles_sum += spent;
         if (spent > job_cycles_max) job_cycles_max = spent;
       end
+      if (job_locked || lock) begin
+        lock_jobs++;
+        lock_cycles_sum += spent;
+        lock_own_sum += spent - job_waits;
+        if (spent > lock_cycles_max) lock_cycles_max = spent;
+        if (spent - job_waits > lock_own_max) lock_own_max = spent - job_waits;
+      end
     end
+    if (lock) job_locked <= 1'b1;
+    if (timing && beat_ready && !beat_valid) job_waits <= job_waits + 1;
+    if (beat_valid && beat_ready) begin
+      if (!timing && beat.kind != BackToken) begin
+        timing = 1'b1;
+        job_start_cycle <= cycle;
+        job_locked <= 1'b0;
+        job_waits <= 0;
+        job_symbols <= (beat.kind == BackSymbol) ? 1 : 0;
+      end else if (beat.kind == BackSymbol) begin
+        job_symbols <= job_symbols + 1;
+      end
+    end
+    job_timing <= timing;
   end
 
   always @(posedge clk) begin
@@ -985,6 +1344,10 @@ module tb_cbd_frame_sync;
   // MONITORS
 
   int unsigned seen_slips = 0;
+  int unsigned locks_ordered = 0;
+  int unsigned finishes_ordered = 0;
+  int retires_seen[NumContextsMax];
+  bit lock_seen[NumContextsMax];
   header_t got_finish[int];  // by burst
   rec_write_t got_writes[int][$];
   int live_burst[NumContextsMax];
@@ -1001,25 +1364,49 @@ module tb_cbd_frame_sync;
         end
         got_writes[live_burst[rec_write_data.ctx]].push_back(rec_write_data);
       end
+      // The token of the finishing job is retired in the cycle of the finish or before it
+      if (retire) retires_seen[retire_ctx]++;
       if (finish_valid && finish_ready) begin
-        header_t want;
+        finish_t want;
         if (exp_finishes.size() == 0) begin
           check(1'b0, $sformatf("unexpected finish %p", finish));
         end else begin
           want = exp_finishes.pop_front();
-          check(finish == want, $sformatf("finish\n  got   %p\n  model %p", finish, want));
+          check(finish == want.header, $sformatf(
+                "finish\n  got   %p\n  model %p", finish, want.header));
+          check(retires_seen[finish.ctx] >= want.retires, $sformatf(
+                "finish of context %0d after %0d retires, want %0d",
+                finish.ctx,
+                retires_seen[finish.ctx],
+                want.retires
+                ));
+          finishes_ordered++;
         end
         check(!got_finish.exists(live_burst[finish.ctx]), $sformatf(
               "second finish of context %0d", finish.ctx));
         got_finish[live_burst[finish.ctx]] = finish;
       end
+      // A retire is checked ahead of a lock in the same cycle, which therefore fails
+      if (retire) begin
+        retire_t want;
+        if (exp_retires.size() == 0) begin
+          check(1'b0, $sformatf("unexpected retire of context %0d", retire_ctx));
+        end else begin
+          want = exp_retires.pop_front();
+          check(want.ctx == int'(retire_ctx), $sformatf(
+                "retire of context %0d, model %0d", retire_ctx, want.ctx));
+          if (want.after_lock) begin
+            check(lock_seen[retire_ctx], $sformatf(
+                  "job of context %0d retired before its lock pulse", retire_ctx));
+            locks_ordered++;
+          end
+          lock_seen[retire_ctx] = 1'b0;
+        end
+      end
       if (lock) begin
         check(exp_locks.size() != 0 && exp_locks.pop_front() == int'(lock_ctx), $sformatf(
               "lock of context %0d", lock_ctx));
-      end
-      if (retire) begin
-        check(exp_retires.size() != 0 && exp_retires.pop_front() == int'(retire_ctx), $sformatf(
-              "retire of context %0d", retire_ctx));
+        lock_seen[lock_ctx] = 1'b1;
       end
       if (finishing) begin
         check(exp_finishing.size() != 0 && exp_finishing.pop_front() == int'(finishing_ctx),
@@ -1041,6 +1428,8 @@ module tb_cbd_frame_sync;
   end
 
   // SCENARIO CHECKS
+
+  int unsigned bits_checked = 0;
 
   task automatic check_scenarios();
     foreach (bursts[id]) begin
@@ -1074,19 +1463,54 @@ module tb_cbd_frame_sync;
       end
       check(h.freq == b.want_freq, $sformatf("%s: DDS word %h, want %h", b.name, h.freq, b.want_freq
             ));
+      if (h.status != StatusNoUw && b.want_symbols != 0) begin
+        check(lock_alignment.exists(id) && lock_alignment[id] == b.want_alignment, $sformatf(
+              "%s: model locked in alignment %0d, want %0d",
+              b.name,
+              lock_alignment.exists(
+                  id
+              ) ? lock_alignment[id] : -1,
+              b.want_alignment
+              ));
+      end
+      if (b.tie_window && lock_corr.exists(id)) begin
+        int top;
+        top = lock_corr[id][0];
+        for (int k = 1; k < 8; k++) if (lock_corr[id][k] > top) top = lock_corr[id][k];
+        check(lock_corr[id][1] == 135 && lock_corr[id][4] == 135 && top == 135, $sformatf(
+              "%s: model c at lock %p, want 135 at (0, 1) and (1, 0) and none above",
+              b.name,
+              lock_corr[id]
+              ));
+        for (int k = 0; k < 8; k++) begin
+          if (k != 1 && k != 4) begin
+            check(lock_corr[id][k] < 135, $sformatf(
+                  "%s: c(%0d, %0d) = %0d ties", b.name, k / 4, k % 4, lock_corr[id][k]));
+          end
+        end
+      end
       if (b.check_timestamp) begin
-        // Sample S0 + 16 k0 - 76.5 for first UW symbol k0 at 16 samples per symbol
-        check(
-            h.timestamp == b.start + 64'(16 * uw_first_index[id]) - 64'd77 && h.fraction == 8'd128,
-            $sformatf("%s: timestamp %0d + %0d/256", b.name, h.timestamp, h.fraction));
+        // First UW symbol k0 at 16 or 32 samples per symbol, less 76.5 or 136.5 samples
+        logic [63:0] want_ts;
+        if (b.rate == Rate4800) begin
+          want_ts = b.start + 64'(16 * uw_first_index[id]) - 64'd77;
+        end else begin
+          want_ts = b.start + 64'(32 * uw_first_index[id]) - 64'd137;
+        end
+        check(h.timestamp == want_ts && h.fraction == 8'd128, $sformatf(
+              "%s: timestamp %0d + %0d/256, want %0d + 128/256",
+              b.name,
+              h.timestamp,
+              h.fraction,
+              want_ts
+              ));
       end
 
-      // Decoded bits against the transmitted payload
+      // Decoded bits against the transmitted payload, by the sign bit
       if (!got_writes.exists(id)) begin
         check(h.symbols == '0, $sformatf("%s: no soft values for %0d symbols", b.name, h.symbols));
         continue;
       end
-      if (!b.check_bits) continue;
       check(got_writes[id].size() == int'(h.symbols), $sformatf(
             "%s: %0d soft values for %0d symbols", b.name, got_writes[id].size(), h.symbols));
       for (int n = 0; n < got_writes[id].size(); n++) begin
@@ -1096,15 +1520,44 @@ module tb_cbd_frame_sync;
         sq = got_writes[id][n].data[7:4];
         check(int'(got_writes[id][n].addr) == n, $sformatf(
               "%s: soft value %0d at address %0d", b.name, n, got_writes[id][n].addr));
-        check((si < 0) == payload_i[id][n] && si != 0, $sformatf(
-              "%s: symbol %0d I soft %0d for bit %0d", b.name, n, si, payload_i[id][n]));
-        if (b.mode == ModeBpsk) begin
+        if (b.mode == ModeBpsk || !Cfg.enable_qpsk) begin
           check(sq == 0, $sformatf("%s: symbol %0d Q soft %0d in BPSK", b.name, n, sq));
-        end else begin
-          check((sq < 0) == payload_q[id][n] && sq != 0, $sformatf(
+        end
+        if (!b.check_bits || (n >= b.unchecked_first && n <= b.unchecked_last)) continue;
+        bits_checked++;
+        check((si < 0) == payload_i[id][n], $sformatf(
+              "%s: symbol %0d I soft %0d for bit %0d", b.name, n, si, payload_i[id][n]));
+        if (b.mode != ModeBpsk) begin
+          check((sq < 0) == payload_q[id][n], $sformatf(
                 "%s: symbol %0d Q soft %0d for bit %0d", b.name, n, sq, payload_q[id][n]));
         end
       end
+    end
+  endtask
+
+  // Quantizer at the nominal and QPSK levels, the step edges and the clamps
+  task automatic check_quantizer();
+    int d[] = '{
+        4096,
+        -4096,
+        2896,
+        -2896,
+        0,
+        -1,
+        1023,
+        1024,
+        -1024,
+        -1025,
+        7168,
+        32767,
+        -8192,
+        -8193,
+        -32768
+    };
+    int want[] = '{4, -4, 2, -3, 0, -1, 0, 1, -1, -2, 7, 7, -8, -8, -8};
+    foreach (d[k]) begin
+      check(soft_of(d[k]) == want[k], $sformatf(
+            "testbench quantizer gives %0d for %0d, want %0d", soft_of(d[k]), d[k], want[k]));
     end
   endtask
 
@@ -1112,6 +1565,7 @@ module tb_cbd_frame_sync;
 
   initial begin
     rst_n = 1'b0;
+    check_quantizer();
     add_scenarios();
     foreach (bursts[id]) build_burst(id);
     interleave();
@@ -1137,14 +1591,26 @@ module tb_cbd_frame_sync;
           ));
     check(exp_inits.size() == 0, $sformatf("%0d init pulses missing", exp_inits.size()));
     check(seen_slips == exp_slips, $sformatf("%0d slips, model %0d", seen_slips, exp_slips));
-    check(exp_slips >= (Cfg.enable_qpsk ? 2 : 1), "too few slips exercised");
+    check(exp_slips >= (Cfg.enable_qpsk ? 4 : 1), "too few slips exercised");
+    check(finishes_ordered == bursts.size(), $sformatf(
+          "%0d finishes checked for order, %0d bursts", finishes_ordered, bursts.size()));
+    check(locks_ordered == lock_jobs && lock_jobs > 0, $sformatf(
+          "%0d lock jobs checked for order, %0d timed", locks_ordered, lock_jobs));
     check_scenarios();
+    check(bits_checked > 1000, $sformatf("only %0d symbols checked against their bits", bits_checked
+          ));
 
     check(jobs_timed > 0, "no four-symbol job timed");
     check(job_cycles_max < JobBudget, $sformatf(
           "%0d cycles for a job, budget %0d", job_cycles_max, JobBudget));
+    check(lock_cycles_max < JobBudget, $sformatf(
+          "%0d cycles for a job at lock, budget %0d", lock_cycles_max, JobBudget));
     $display("tb_cbd_frame_sync: four-symbol jobs: %0d timed, mean %0d cycles, max %0d cycles",
              jobs_timed, job_cycles_sum / jobs_timed, job_cycles_max);
+    $display("tb_cbd_frame_sync: jobs at lock: %0d timed, mean %0d cycles, max %0d cycles",
+             lock_jobs, lock_cycles_sum / lock_jobs, lock_cycles_max);
+    $display("tb_cbd_frame_sync: jobs at lock less driver gaps: mean %0d cycles, max %0d cycles",
+             lock_own_sum / lock_jobs, lock_own_max);
 
     if (errors != 0) begin
       $fatal(1, "tb_cbd_frame_sync: %0d of %0d checks failed", errors, checks);

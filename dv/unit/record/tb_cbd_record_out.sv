@@ -131,6 +131,7 @@ module tb_cbd_record_out;
   bit ctx_done[NumContexts];  // finished since its last init, so a further finish is dropped
   int duplicates_sent = 0;
   int records_expected_total = 0;
+  bit [15:0] soft_values_seen = '0;
 
   task automatic pulse_init(int ctx);
     init <= 1'b1;
@@ -160,11 +161,14 @@ module tb_cbd_record_out;
     finish_valid <= 1'b0;
   endtask
 
+  // Soft values span -8 to 7
   function automatic logic [7:0] soft_byte(mode_e mode);
     int i;
     int q;
-    i = $urandom_range(14) - 7;
-    q = $urandom_range(14) - 7;
+    i = $urandom_range(15) - 8;
+    q = $urandom_range(15) - 8;
+    soft_values_seen[i+8] = 1'b1;
+    soft_values_seen[q+8] = 1'b1;
     return (mode == ModeBpsk) ? {4'd0, 4'(i)} : {4'(q), 4'(i)};
   endfunction
 
@@ -280,6 +284,7 @@ module tb_cbd_record_out;
 
   // MONITOR
 
+  int pressure = 0;  // back-pressure: 0 always ready, 1 half, 2 mostly stalled, 3 long stalls
   int unsigned cycle = 0;
   int unsigned words_seen = 0;
   int unsigned records_seen = 0;
@@ -359,8 +364,6 @@ module tb_cbd_record_out;
 
   // BACK-PRESSURE
 
-  int pressure = 0;  // 0 always ready, 1 half, 2 mostly stalled, 3 long stalls
-
   always @(posedge clk) begin
     case (pressure)
       0: tready <= 1'b1;
@@ -425,6 +428,8 @@ module tb_cbd_record_out;
     check(duplicates_sent > 10, $sformatf("only %0d duplicate finishes sent", duplicates_sent));
     check(held_cycles > 1000, $sformatf("only %0d cycles of back-pressure", held_cycles));
     check(idle_starts > 0, "tvalid never rose while tready was low");
+    check(soft_values_seen == '1, $sformatf(
+          "soft values seen %b, want all of -8 to 7", soft_values_seen));
     $display("tb_cbd_record_out: longest record without back-pressure, %0d words in %0d cycles",
              full_rate_words, full_rate_cycles);
     $display("tb_cbd_record_out: %0d records, %0d words, %0d duplicates dropped, %0d held cycles",
