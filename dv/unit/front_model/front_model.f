@@ -1,0 +1,2 @@
+-f rtl/cbd.f
+dv/unit/front_model/tb_cbd_front_model.sv
