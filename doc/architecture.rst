@@ -347,7 +347,7 @@ Both loops are second-order PI loops. We size them with the loop-design equation
 - The carrier detector gain is 4096 per radian and one phase unit is 2^-32 turn, so the register values are ``Kp_reg = Kp * 2^32 / (2 pi 4096 16)`` and ``Ki_reg = Ki * 2^32 / (2 pi 4096)``.
 - Acquisition uses ``Bn T = 0.03`` at both rates. The frequency error left by the data-aided estimate is about 7 Hz rms at 4,800 baud and Eb/N0 of 6 dB (within 2 times of the bound), and the loop pulls in 3 standard deviations, ``2 pi 22 Hz T = 0.029`` rad per symbol, below ``2 zeta omega_n T = 0.080``.
 - Tracking uses ``Bn T = 0.01`` at 4,800 baud and 0.02 at 2,400, so omega_n is 90.5 rad/s at both rates and a 100 Hz/s ramp leaves a steady phase error of ``2 pi 100 / omega_n^2 = 0.077`` rad (4.4 degrees).
-- The timing loop uses ``Bn T = 0.02`` with the detector gain of the alternating preamble, about 3217 per sample of timing error, so ``Kpt = Kp * 2^24 / 3217`` and ``Kit = Ki * 2^28 / 3217``. On random data the gain is about half, and so is the bandwidth.
+- The timing loop uses ``Bn T = 0.06`` with the detector gain of the alternating preamble, about 3217 per sample of timing error, so ``Kpt = Kp * 2^24 / 3217`` and ``Kit = Ki * 2^28 / 3217``. On random data the gain is about half, and so is the bandwidth. A narrower loop (0.02) stayed too long near the detector's unstable point half a symbol off and ended OQPSK bursts and some BPSK bursts as LOST (``curves-quick``), because the preamble gives it only 32 symbols.
 
 =================  ========  ========  =================
 Loop               Bn T      Kp reg    Ki reg
@@ -355,7 +355,7 @@ Loop               Bn T      Kp reg    Ki reg
 carrier acq.       0.03      802       513
 carrier trk. 4800  0.01      274       59
 carrier trk. 2400  0.02      542       231
-timing             0.02      271       116
+timing             0.06      770       986
 =================  ========  ========  =================
 
 Frame sync

@@ -131,10 +131,10 @@ Address       Name                Access  Reset         Fields
 0x03C         ``UW_LIMIT``        RW      288           [11:0] UW search limit, symbols from the context start
 0x040         ``CAR_ACQ_4800``    RW      0x0201_0322   [15:0] Kp, [31:16] Ki, carrier loop in acquisition
 0x044         ``CAR_TRK_4800``    RW      0x003B_0112   carrier loop in tracking, same fields
-0x048         ``TIM_4800``        RW      0x0074_010F   timing loop, same fields
+0x048         ``TIM_4800``        RW      0x03DA_0302   timing loop, same fields
 0x04C         ``CAR_ACQ_2400``    RW      0x0201_0322   as for 4,800 baud
 0x050         ``CAR_TRK_2400``    RW      0x00E7_021E   as for 4,800 baud
-0x054         ``TIM_2400``        RW      0x0074_010F   as for 4,800 baud
+0x054         ``TIM_2400``        RW      0x03DA_0302   as for 4,800 baud
 0x080 + 16n   ``SEG_LOW[n]``      RW      0             [15:0] low edge, two's complement, 1/256 bin (shadow)
 0x084 + 16n   ``SEG_HIGH[n]``     RW      0             [15:0] high edge (shadow)
 0x088 + 16n   ``SEG_CFG[n]``      RW      0x0800_0000   [0] enable, [2:1] mode, [3] rate (1 for 4,800), [27:16] payload length (shadow)

@@ -5,6 +5,7 @@
 #include <string.h>
 
 #include "cbd_channel.h"
+#include "cbd_model.h"
 #include "cbd_model_demod.h"
 
 #define PI 3.14159265358979323846
@@ -56,11 +57,12 @@ typedef struct burst_spec {
   double step_deg;
   int phase_settle; /* symbols after the lock before the phase error is taken, 0 for none */
   int uw_limit;
-  double coarse_error; /* scanner error of the coarse word, Hz; NAN for a random one within half a bin */
-  double timing_error; /* symbol timing against the loop start, symbols; NAN for a random one */
+  double coarse_error; /* error of the coarse word, Hz; NAN to take the word and start from the scanner */
+  double timing_error; /* symbol timing against the loop start, symbols, with a fixed coarse error; NAN for random */
 } burst_spec;
 
 typedef struct burst_result {
+  int detected;
   int status;
   int symbols;
   int slips;
@@ -68,10 +70,10 @@ typedef struct burst_result {
   int locked;
   int lock_correct;
   double bits;
-  double errors;    /* record errors, a zero soft value or a missing bit counts one half */
+  double errors;    /* record errors, a missing bit counts one half */
   double hard_errors;
   int hard_valid;
-  long bit_errors_exact; /* bits whose soft value is zero or of the wrong sign */
+  long bit_errors_exact; /* bits whose soft value has the wrong sign, or missing */
   unsigned char bad[2048]; /* data symbols with such a bit, or missing */
   double ts_error;  /* samples */
   double amplitude; /* normalized carrier amplitude over 4096 */
@@ -95,28 +97,44 @@ typedef struct symbol_obs {
   uint32_t theta;
 } symbol_obs;
 
-static const int GAINS_4800[6] = {0x0605, 0x07B4, 0x021E, 0x00E7, 0x020F, 0x01C2};
-static const int GAINS_2400[6] = {0x0605, 0x07B4, 0x041F, 0x0384, 0x020F, 0x01C2};
+/* PER-BURST SETTINGS FROM THE REGISTER RESET VALUES */
+
+enum { REG_CTRL = 0x008, REG_UW = 0x030, REG_PILOT = 0x034, REG_SYNC_THR = 0x038, REG_UW_LIMIT = 0x03C,
+       REG_GAINS_4800 = 0x040, REG_GAINS_2400 = 0x04C, REG_SEG_LOW = 0x080, REG_SEG_HIGH = 0x084, REG_SEG_CFG = 0x088,
+       REG_SEG_COMMIT = 0x0C0 };
+
+static unsigned reset_value(int addr) {
+  int error;
+  unsigned value = (unsigned)cbd_model_apb_read(addr, &error);
+  if (error) {
+    fprintf(stderr, "cbd_curves: no register at 0x%03x\n", addr);
+    exit(2);
+  }
+  return value;
+}
 
 static void default_cfg(cbd_burst_cfg *cfg, const burst_spec *spec) {
-  const int *gains = spec->baud == 4800 ? GAINS_4800 : GAINS_2400;
+  int gains = spec->baud == 4800 ? REG_GAINS_4800 : REG_GAINS_2400;
+  unsigned sync = reset_value(REG_SYNC_THR);
+  unsigned acq = reset_value(gains), trk = reset_value(gains + 4), tim = reset_value(gains + 8);
+
   memset(cfg, 0, sizeof *cfg);
   cfg->mode = spec->cfg_mode;
   cfg->rate = spec->baud == 4800;
   cfg->segment = 2;
   cfg->payload_len = spec->payload;
-  cfg->uw = CBD_CHAN_UW_DEFAULT;
-  cfg->pilot = CBD_CHAN_PILOT_DEFAULT;
-  cfg->uw_thr = 0x60;
-  cfg->pilot_thr = 0x30;
-  cfg->loss_thr = 0x18;
-  cfg->uw_limit = spec->uw_limit ? spec->uw_limit : 288;
-  cfg->car_acq_kp = gains[0];
-  cfg->car_acq_ki = gains[1];
-  cfg->car_trk_kp = gains[2];
-  cfg->car_trk_ki = gains[3];
-  cfg->tim_kp = gains[4];
-  cfg->tim_ki = gains[5];
+  cfg->uw = reset_value(REG_UW);
+  cfg->pilot = reset_value(REG_PILOT) & 0xFFFF;
+  cfg->uw_thr = sync & 0xFF;
+  cfg->pilot_thr = (sync >> 8) & 0xFF;
+  cfg->loss_thr = (sync >> 16) & 0xFF;
+  cfg->uw_limit = spec->uw_limit ? spec->uw_limit : (int)(reset_value(REG_UW_LIMIT) & 0xFFF);
+  cfg->car_acq_kp = acq & 0xFFFF;
+  cfg->car_acq_ki = acq >> 16;
+  cfg->car_trk_kp = trk & 0xFFFF;
+  cfg->car_trk_ki = trk >> 16;
+  cfg->tim_kp = tim & 0xFFFF;
+  cfg->tim_ki = tim >> 16;
   cfg->enable_qpsk = spec->enable_qpsk;
   cfg->enable_esn0 = spec->enable_esn0;
 }
@@ -133,6 +151,60 @@ static symbol_obs symbols_seen[MAX_SYMBOLS];
 static uint32_t job_phase[MAX_JOBS];
 static uint32_t job_word[MAX_JOBS];
 
+/* SCANNER AND ALLOCATOR */
+
+#define SCAN_START 4096
+#define SCAN_FRAMES 64
+
+typedef struct burst_wave {
+  long long start;
+  double frac, f0, ramp, phase_deg;
+} burst_wave;
+
+static int open_channel(const burst_spec *spec, const burst_wave *wave) {
+  int h = cbd_chan_new(spec->name, spec->sigma);
+  int stop = spec->stop_data < 0 ? -1 : 192 + spec->stop_data + 16 * (spec->stop_data / 256);
+  if (h < 0 || cbd_chan_add_burst(h, spec->mode, spec->baud, wave->start, wave->frac, 0.0, wave->f0, wave->ramp,
+                                  wave->phase_deg, spec->ebn0, spec->payload, 0, 0, stop) != 0) {
+    fprintf(stderr, "cbd_curves: no channel or burst for %s\n", spec->name);
+    exit(2);
+  }
+  if (spec->step_data >= 0)
+    cbd_chan_add_phase_step(h, 0, 192 + spec->step_data + 16 * (spec->step_data / 256), spec->step_deg);
+  return h;
+}
+
+/* Runs the model's scanner and allocator over the channel until the burst is given a context */
+static int detect(const burst_spec *spec, const burst_wave *wave, long long *start, unsigned *word) {
+  int h = open_channel(spec, wave), found;
+  unsigned segment = 1u | (unsigned)spec->cfg_mode << 1 | (unsigned)(spec->baud == 4800) << 3 |
+                     (unsigned)spec->payload << 16;
+
+  cbd_model_reset(1, 1);
+  cbd_model_apb_write(REG_SEG_LOW, (int)0xFFFF8000u, 0, 0);
+  cbd_model_apb_write(REG_SEG_HIGH, 0x7FFF, 0, 0);
+  cbd_model_apb_write(REG_SEG_CFG, (int)segment, 0, 0);
+  cbd_model_apb_write(REG_SEG_COMMIT, 1, 0, 0);
+  cbd_model_apb_write(REG_CTRL, 3, 0, 0);
+  while (cbd_model_token_count() == 0 && cbd_model_sample_count() < wave->start + 128 * SCAN_FRAMES) {
+    int i, q;
+    cbd_chan_next(h, &i, &q);
+    cbd_model_sample(i, q);
+  }
+  found = cbd_model_token_count() > 0;
+  if (found) {
+    *start = cbd_model_token(0, CBD_TOKEN_START);
+    *word = (unsigned)cbd_model_token(0, CBD_TOKEN_FREQ);
+  }
+  if (cbd_model_errors()) {
+    fprintf(stderr, "cbd_curves: model error in %s: %s\n", spec->name, cbd_model_error_text());
+    exit(2);
+  }
+  cbd_chan_free(h);
+  cbd_model_reset(1, 1);
+  return found;
+}
+
 static void run_burst(const burst_spec *spec, burst_result *out) {
   rng r = {(uint64_t)cbd_chan_hash(spec->name) ^ 0x5DEECE66DULL};
   double sps = FS / spec->baud;
@@ -143,50 +215,54 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
   double ebn0 = spec->ebn0;
   cbd_burst_cfg cfg;
   int iq[2 * JOB];
-  int lock_index = -1;
+  int lock_index = -1, alignment = 0;
   long long s0;
+  unsigned word;
+  burst_wave wave;
 
   memset(out, 0, sizeof *out);
   memset(symbols_seen, 0, sizeof symbols_seen);
 
-  /* burst parameters and the scanner's view of it */
-  double f0 = uniform(&r, -14000.0, 14000.0);
-  double phase_deg = uniform(&r, 0.0, 360.0);
-  double frac = uniform(&r, 0.0, sps);
-  long long start = 2048 + (long long)uniform(&r, 0.0, 128.0);
-  double ramp = uniform(&r, 0.0, 1.0) < 0.5 ? -100.0 : 100.0;
-  double coarse_error = uniform(&r, -150.0, 150.0);
-  if (!isnan(spec->coarse_error)) coarse_error = spec->coarse_error;
-  long tone = lround((f0 + coarse_error) / TONE_HZ);
-  unsigned word = (unsigned)((uint32_t)tone << 16);
+  /* burst parameters */
+  wave.f0 = uniform(&r, -14000.0, 14000.0);
+  wave.phase_deg = uniform(&r, 0.0, 360.0);
+  wave.frac = uniform(&r, 0.0, sps);
+  wave.start = SCAN_START + (long long)uniform(&r, 0.0, 128.0);
+  wave.ramp = uniform(&r, 0.0, 1.0) < 0.5 ? -100.0 : 100.0;
 
-  /* first sighting within the first 64 carrier symbols, start as the allocator sets it */
-  long long frame_low = (long long)ceil(((double)start + sps - 255.0) / 128.0);
-  long long frame_high = (long long)floor(((double)start + 64.0 * sps - 255.0 - 1e-9) / 128.0);
-  long long frame = frame_low + (long long)uniform(&r, 0.0, (double)(frame_high - frame_low + 1));
-  s0 = 128 * (frame - 3) - 256;
-  if (s0 < 0) s0 = 0;
-  if (!isnan(spec->timing_error)) {
-    int loop_start = spec->baud == 4800 ? 120 : 90;
-    double grid = (double)s0 + mf_step * 4.0 * loop_start - mf_delay - (double)start;
-    frac = fmod(grid - spec->timing_error * sps, sps);
-    if (frac < 0) frac += sps;
+  if (isnan(spec->coarse_error)) {
+    if (!isnan(spec->timing_error)) {
+      fprintf(stderr, "cbd_curves: %s sets the timing without a fixed coarse word\n", spec->name);
+      exit(2);
+    }
+    if (!detect(spec, &wave, &s0, &word)) {
+      int h = open_channel(spec, &wave);
+      out->bits = cbd_chan_burst_nbits(h, 0);
+      cbd_chan_free(h);
+      out->errors = out->bits / 2;
+      out->bit_errors_exact = (long)out->bits;
+      memset(out->bad, 1, sizeof out->bad);
+      return;
+    }
+  } else {
+    /* first sighting within the first 64 carrier symbols, start as the allocator sets it */
+    long long frame_low = (long long)ceil(((double)wave.start + sps - 255.0) / 128.0);
+    long long frame_high = (long long)floor(((double)wave.start + 64.0 * sps - 255.0 - 1e-9) / 128.0);
+    long long frame = frame_low + (long long)uniform(&r, 0.0, (double)(frame_high - frame_low + 1));
+    s0 = 128 * (frame - 3) - 256;
+    word = (unsigned)((uint32_t)lround((wave.f0 + spec->coarse_error) / TONE_HZ) << 16);
+    if (!isnan(spec->timing_error)) {
+      int loop_start = spec->baud == 4800 ? 120 : 90;
+      double grid = (double)s0 + mf_step * 4.0 * loop_start - mf_delay - (double)wave.start;
+      wave.frac = fmod(grid - spec->timing_error * sps, sps);
+      if (wave.frac < 0) wave.frac += sps;
+    }
   }
-  double t0 = (double)start + frac;
+  out->detected = 1;
 
-  int h = cbd_chan_new(spec->name, spec->sigma);
-  if (h < 0) {
-    fprintf(stderr, "cbd_curves: no channel for %s\n", spec->name);
-    exit(2);
-  }
-  int stop = spec->stop_data < 0 ? -1 : 192 + spec->stop_data + 16 * (spec->stop_data / 256);
-  if (cbd_chan_add_burst(h, spec->mode, spec->baud, start, frac, 0.0, f0, ramp, phase_deg, ebn0, spec->payload, 0,
-                         0, stop) != 0) {
-    fprintf(stderr, "cbd_curves: burst rejected for %s\n", spec->name);
-    exit(2);
-  }
-  if (spec->step_data >= 0)
-    cbd_chan_add_phase_step(h, 0, 192 + spec->step_data + 16 * (spec->step_data / 256), spec->step_deg);
+  double f0 = wave.f0, ramp = wave.ramp, phase_deg = wave.phase_deg;
+  double t0 = (double)wave.start + wave.frac;
+  int h = open_channel(spec, &wave);
   for (long long n = 0; n < s0; n++) cbd_chan_next(h, &iq[0], &iq[1]);
 
   default_cfg(&cfg, spec);
@@ -230,8 +306,10 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
     if (cbd_demod_obs_count(d, CBD_OBS_ESTIMATE) > 0)
       out->amplitude = 4.0 * cbd_chan_burst_amp(h, 0) *
                        (double)cbd_demod_obs(d, CBD_OBS_ESTIMATE, 0, CBD_OBS_GAIN) / 65536.0 / 4096.0;
-    if (cbd_demod_obs_count(d, CBD_OBS_LOCK) > 0)
+    if (cbd_demod_obs_count(d, CBD_OBS_LOCK) > 0) {
       lock_index = (int)cbd_demod_obs(d, CBD_OBS_LOCK, 0, CBD_OBS_INDEX);
+      alignment = (int)cbd_demod_obs(d, CBD_OBS_LOCK, 0, CBD_OBS_ALIGNMENT);
+    }
     job++;
   }
 
@@ -271,11 +349,7 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
       }
       int byte = cbd_demod_soft(d, symbol);
       value = nibble(bps == 1 || b % 2 == 0 ? byte & 0xF : byte >> 4);
-      if (value == 0) {
-        out->errors += 0.5;
-        out->bit_errors_exact++;
-        out->bad[symbol] = 1;
-      } else if ((value < 0) != bit) {
+      if ((value < 0) != bit) {
         out->errors += 1.0;
         out->bit_errors_exact++;
         out->bad[symbol] = 1;
@@ -283,11 +357,13 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
       if (hard_ok) {
         int index = lock_index + 1 + symbol + 16 * (symbol / 256);
         const symbol_obs *s = index < MAX_SYMBOLS ? &symbols_seen[index] : NULL;
-        if (!s || !s->valid) {
+        const symbol_obs *before = index - 1 < MAX_SYMBOLS ? &symbols_seen[index - 1] : NULL;
+        if (!s || !s->valid || (alignment && !before->valid)) {
           out->hard_errors += 0.5;
           continue;
         }
-        int i = s->i, q = s->q, ri, rq;
+        /* OQPSK in alignment 1 pairs the Q of the beat before with the I of this one */
+        int i = alignment ? before->q : s->i, q = alignment ? s->i : s->q, ri, rq;
         switch (rotation) {
         case 0: ri = i; rq = q; break;
         case 1: ri = q; rq = -i; break;
@@ -340,7 +416,7 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
 
 static void ber_point(int mode, int baud, double ebn0, int bursts) {
   double bits = 0, errors = 0, hard = 0, hard_bits = 0, locked_bits = 0, locked_errors = 0;
-  int missed = 0, lost = 0, slips = 0;
+  int undetected = 0, missed = 0, lost = 0, slips = 0;
   for (int n = 0; n < bursts; n++) {
     burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 2048,
                        .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
@@ -358,21 +434,22 @@ static void ber_point(int mode, int baud, double ebn0, int bursts) {
       hard += result.hard_errors;
       hard_bits += result.bits;
     }
+    undetected += !result.detected;
     missed += !result.locked;
-    lost += result.status == 1;
+    lost += result.detected && result.status == 1;
     slips += result.slips;
   }
   printf("ber mode=%s rate=%d ebn0=%.2f bursts=%d bits=%.0f errors=%.1f locked_bits=%.0f locked_errors=%.1f "
-         "hard_bits=%.0f hard_errors=%.1f missed=%d lost=%d slips=%d\n",
-         MODE_NAME[mode], baud, ebn0, bursts, bits, errors, locked_bits, locked_errors, hard_bits, hard, missed, lost,
-         slips);
+         "hard_bits=%.0f hard_errors=%.1f undetected=%d missed=%d lost=%d slips=%d\n",
+         MODE_NAME[mode], baud, ebn0, bursts, bits, errors, locked_bits, locked_errors, hard_bits, hard, undetected,
+         missed, lost, slips);
   fflush(stdout);
 }
 
 /* ACQUISITION AND FREQUENCY ESTIMATE */
 
 static void acquisition(int baud, double ebn0, int bursts) {
-  int locked = 0, correct = 0, estimates = 0, outliers = 0, missed = 0;
+  int undetected = 0, locked = 0, correct = 0, estimates = 0, outliers = 0, missed = 0;
   double amp_sum = 0, amp_sumsq = 0, amp_missed = 0;
   double sum = 0, sumsq = 0, cross = 0, coarse_sq = 0, gain_num = 0;
   static double error_list[100000];
@@ -384,6 +461,7 @@ static void acquisition(int baud, double ebn0, int bursts) {
     burst_result result;
     snprintf(spec.name, sizeof spec.name, "acq-bpsk-%d-eb%.2f-burst%d", baud, ebn0, n);
     run_burst(&spec, &result);
+    undetected += !result.detected;
     locked += result.locked;
     correct += result.lock_correct;
     amp_sum += result.amplitude;
@@ -406,9 +484,9 @@ static void acquisition(int baud, double ebn0, int bursts) {
     }
   }
   double amp_mean = amp_sum / bursts;
-  printf("acq rate=%d ebn0=%.2f bursts=%d locked=%d correct=%d amplitude_mean=%.4f amplitude_sd=%.4f "
+  printf("acq rate=%d ebn0=%.2f bursts=%d undetected=%d locked=%d correct=%d amplitude_mean=%.4f amplitude_sd=%.4f "
          "amplitude_missed=%.4f\n",
-         baud, ebn0, bursts, locked, correct, amp_mean, sqrt(amp_sumsq / bursts - amp_mean * amp_mean),
+         baud, ebn0, bursts, undetected, locked, correct, amp_mean, sqrt(amp_sumsq / bursts - amp_mean * amp_mean),
          missed ? amp_missed / missed : 0.0);
 
   /* the correction's gain on the coarse error, and the scatter left after it */
@@ -505,7 +583,10 @@ static void decode_case(const burst_spec *spec, int want_status, int want_symbol
            spec->name, "no-lock header fields zero");
   } else {
     expect(fabs(result.ts_error) < 19200.0 / spec->baud, spec->name, "timestamp within a quarter symbol");
-    expect(fabs(result.freq_word_error) < 3.0, spec->name, "frequency within 3 Hz");
+    /* three standard deviations of an estimator at twice the bound, over the 32-symbol window */
+    double esn0 = pow(10.0, spec->ebn0 / 10.0) * (spec->mode ? 2.0 : 1.0);
+    double bound = 3.0 * spec->baud * spec->baud / (2.0 * PI * PI * 32.0 * (32.0 * 32.0 - 1.0) * esn0);
+    expect(fabs(result.freq_word_error) < 3.0 * sqrt(2.0 * bound), spec->name, "frequency within 3 sigma at twice the bound");
     if (spec->enable_esn0)
       expect(result.esn0_db > 6.0, spec->name, "Es/N0 above 6 dB");
     else
@@ -527,15 +608,17 @@ static burst_spec decode_spec(const char *name, int mode, int baud) {
   return spec;
 }
 
-/* OQPSK with the symbol timing 0.4 symbol away from the loop start */
-static int run_decode_oqpsk_timing(void) {
+/* OQPSK with the symbol timing away from the loop start by the given amounts */
+static int run_decode_oqpsk_timing(const double *offsets, int count) {
   static const int bauds[2] = {4800, 2400};
   char name[96];
-  for (int b = 0; b < 2; b++) {
-    snprintf(name, sizeof name, "decode-oqpsk-%d-timing-0.4", bauds[b]);
-    burst_spec spec = decode_spec(name, MODE_OQPSK, bauds[b]);
-    spec.timing_error = 0.4;
-    decode_case(&spec, 0, 700, 0, 700, 700);
+  for (int n = 0; n < count; n++) {
+    for (int b = 0; b < 2; b++) {
+      snprintf(name, sizeof name, "decode-oqpsk-%d-timing-%.1f", bauds[b], offsets[n]);
+      burst_spec spec = decode_spec(name, MODE_OQPSK, bauds[b]);
+      spec.timing_error = offsets[n];
+      decode_case(&spec, 0, 700, 0, 700, 700);
+    }
   }
   return decode_failures;
 }
@@ -587,7 +670,7 @@ static int run_decode(void) {
 /* MAIN */
 
 static void usage(void) {
-  fprintf(stderr, "usage: cbd_curves decode | decode-oqpsk-timing | quick | full\n");
+  fprintf(stderr, "usage: cbd_curves decode | decode-oqpsk-timing | decode-oqpsk-half-symbol | quick | full\n");
   exit(2);
 }
 
@@ -597,8 +680,18 @@ int main(int argc, char **argv) {
   const double theory_db = 6.7895; /* Eb/N0 at BER 1e-3, checked again by the comparison script */
 
   if (argc != 2) usage();
-  if (strcmp(argv[1], "decode") == 0 || strcmp(argv[1], "decode-oqpsk-timing") == 0) {
-    int failures = argv[1][6] ? run_decode_oqpsk_timing() : run_decode();
+  cbd_model_reset(1, 1);
+  if (strncmp(argv[1], "decode", 6) == 0) {
+    static const double timing[1] = {0.4}, half_symbol[2] = {0.5, -0.5};
+    int failures = 0;
+    if (strcmp(argv[1], "decode") == 0)
+      failures = run_decode();
+    else if (strcmp(argv[1], "decode-oqpsk-timing") == 0)
+      failures = run_decode_oqpsk_timing(timing, 1);
+    else if (strcmp(argv[1], "decode-oqpsk-half-symbol") == 0)
+      failures = run_decode_oqpsk_timing(half_symbol, 2);
+    else
+      usage();
     printf("decode failures=%d\n", failures);
     return failures ? 1 : 0;
   }
@@ -609,7 +702,7 @@ int main(int argc, char **argv) {
 
   for (int mode = 0; mode < 3; mode++) {
     for (int b = 0; b < 2; b++) {
-      int bursts = (mode == MODE_BPSK ? 2 : 1) * (quick ? 10 : 50);
+      int bursts = (mode == MODE_BPSK ? 2 : 1) * (quick ? 30 : 50);
       if (quick) {
         ber_point(mode, bauds[b], theory_db + limit_db[mode], bursts * 2);
       } else {
@@ -617,9 +710,9 @@ int main(int argc, char **argv) {
       }
     }
   }
-  for (int b = 0; b < 2; b++) acquisition(bauds[b], 6.0, quick ? 300 : 2000);
+  for (int b = 0; b < 2; b++) acquisition(bauds[b], 6.0, quick ? 1000 : 2000);
   for (int mode = 0; mode < 3; mode++)
-    for (int b = 0; b < 2; b++) phase_point(mode, bauds[b], 10.0, quick ? 4 : 20);
+    for (int b = 0; b < 2; b++) phase_point(mode, bauds[b], 10.0, quick ? 10 : 20);
   printf("run end\n");
   return 0;
 }

@@ -2,26 +2,28 @@ CURVES_OUT := $(BUILD)/curves
 MODEL_DEMOD_OUT := $(BUILD)/model_demod
 CURVES_CC ?= cc
 CURVES_CFLAGS ?= -std=c99 -O2 -Wall -Wextra -pedantic
-CURVES_PYTHON ?= $(PYTHON)
+# SciPy comes from the project's virtual environment when there is one
+CURVES_PYTHON ?= $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/python,$(PYTHON))
 CURVES_DRIVER := $(CURVES_OUT)/cbd_curves
+CURVES_MODEL := $(addprefix $(MODEL_DEMOD_OUT)/,cbd_model.o cbd_model_scan.o cbd_model_alloc.o cbd_model_demod.o)
 
-.PHONY: model-decode model-decode-oqpsk-timing curves-quick curves
+.PHONY: model-decode model-decode-oqpsk-timing model-decode-oqpsk-half-symbol curves-quick curves
 
-TESTS += model-decode
-# Both fail on the specification's loop and estimator constants, not on the model
-KNOWN_ISSUES += model-decode-oqpsk-timing curves-quick
+TESTS += model-decode model-decode-oqpsk-timing model-decode-oqpsk-half-symbol
+# BPSK at 2,400 baud loses about one burst in 120 near the BER point, and OQPSK phase variance sits at the 1.5 limit
+KNOWN_ISSUES += curves-quick
 
 # BUILD
 
-$(MODEL_DEMOD_OUT)/cbd_model_demod.o: dv/model/cbd_model_demod.c dv/model/cbd_model_demod.h dv/model/cbd_tables.h
+$(MODEL_DEMOD_OUT)/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -c -o $@ $<
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -c -o $@ $<
 
 $(CURVES_OUT)/cbd_channel.o: dv/channel/cbd_channel.c dv/channel/cbd_channel.h
 	@mkdir -p $(@D)
 	$(CURVES_CC) $(CURVES_CFLAGS) -c -o $@ $<
 
-$(CURVES_DRIVER): dv/curves/cbd_curves.c $(MODEL_DEMOD_OUT)/cbd_model_demod.o $(CURVES_OUT)/cbd_channel.o
+$(CURVES_DRIVER): dv/curves/cbd_curves.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
 	@mkdir -p $(@D)
 	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
 
@@ -32,6 +34,9 @@ model-decode: $(CURVES_DRIVER)
 
 model-decode-oqpsk-timing: $(CURVES_DRIVER)
 	$(CURVES_DRIVER) decode-oqpsk-timing | tee $(CURVES_OUT)/model-decode-oqpsk-timing.txt
+
+model-decode-oqpsk-half-symbol: $(CURVES_DRIVER)
+	$(CURVES_DRIVER) decode-oqpsk-half-symbol | tee $(CURVES_OUT)/model-decode-oqpsk-half-symbol.txt
 
 curves-quick: $(CURVES_DRIVER)
 	$(CURVES_DRIVER) quick > $(CURVES_OUT)/curves-quick.txt

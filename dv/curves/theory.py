@@ -13,14 +13,15 @@ FREQ_TARGET = 2.0
 PHASE_TARGET = 1.5
 FREQ_WINDOW = 32
 TRACKING_BNT = {4800: 0.01, 2400: 0.02}
-TRACKING_GAINS = {4800: (542, 231), 2400: (1055, 900)}  # Kp and Ki registers
+TRACKING_GAINS = {4800: (274, 59), 2400: (542, 231)}  # Kp and Ki reset values
 MODES = ("bpsk", "qpsk", "oqpsk")
 RATES = (4800, 2400)
 FIELDS = {
     "run": {"kind"},
     "ber": {"mode", "rate", "ebn0", "bursts", "bits", "errors", "locked_bits", "locked_errors", "hard_bits",
-            "hard_errors", "missed", "lost", "slips"},
-    "acq": {"rate", "ebn0", "bursts", "locked", "correct", "amplitude_mean", "amplitude_sd", "amplitude_missed"},
+            "hard_errors", "undetected", "missed", "lost", "slips"},
+    "acq": {"rate", "ebn0", "bursts", "undetected", "locked", "correct", "amplitude_mean", "amplitude_sd",
+            "amplitude_missed"},
     "freq": {"rate", "esn0", "estimates", "mean", "var", "gain", "var_after_gain", "outliers"},
     "phase": {"mode", "rate", "esn0", "bursts", "used", "samples", "var"},
     "esn0": {"mode", "rate", "esn0", "bursts", "mean_error", "sd_error"},
@@ -138,7 +139,8 @@ def ber_section(records, quick, report):
                 hard = row["hard_errors"] / row["hard_bits"] if row["hard_bits"] else float("nan")
                 report.note(f"{name} Eb/N0 {row['ebn0']:.2f} dB: BER {ber:.3e} over {row['bits']} bits "
                             f"(theory {ber_theory(row['ebn0']):.3e}), locked bursts {locked:.3e}, "
-                            f"hard decisions {hard:.3e}, missed {row['missed']}, lost {row['lost']} "
+                            f"hard decisions {hard:.3e}, undetected {row['undetected']}, missed {row['missed']}, "
+                            f"lost {row['lost']} "
                             f"of {row['bursts']}, slips {row['slips']}")
             limit = BER_LIMIT_DB[mode]
             if quick:
@@ -166,7 +168,8 @@ def acquisition_section(records, report):
             continue
         row = rows[0]
         fraction = row["correct"] / row["bursts"]
-        report.check(name, f"{fraction:.4f} ({row['correct']} of {row['bursts']}, {row['locked']} locked at all)",
+        report.check(name, f"{fraction:.4f} ({row['correct']} of {row['bursts']}, {row['locked']} locked at all, "
+                     f"{row['undetected']} not detected)",
                      f">= {ACQUISITION_TARGET}", fraction >= ACQUISITION_TARGET)
         report.note(f"  amplitude after G over nominal: mean {row['amplitude_mean']:.3f}, sd "
                     f"{row['amplitude_sd']:.3f}, mean over missed bursts {row['amplitude_missed']:.3f}")
@@ -195,14 +198,14 @@ def phase_section(records, report):
     for mode in MODES:
         for rate in RATES:
             rows = [f for k, f in records if k == "phase" and f["mode"] == mode and f["rate"] == rate]
-            name = f"tracking phase variance {mode.upper()} {rate} Bd over Bn T / (2 Es/N0)"
+            name = f"tracking phase variance {mode.upper()} {rate} Bd over Bn T / (Es/N0)"
             if len(rows) != 1 or rows[0]["samples"] == 0:
                 used = rows[0]["used"] if rows else 0
                 report.check(name, f"no steady-state samples ({used} bursts usable)", f"<= {PHASE_TARGET}", False)
                 continue
             row = rows[0]
             esn0 = 10 ** (row["esn0"] / 10)
-            figure = TRACKING_BNT[rate] / (2 * esn0)
+            figure = TRACKING_BNT[rate] / esn0
             ratio = row["var"] / figure
             report.check(name, f"{ratio:.2f} (var {row['var']:.3e} rad^2, figure {figure:.3e} rad^2 at Es/N0 "
                          f"{row['esn0']:.2f} dB, {row['samples']} steps of {row['used']} bursts)",

@@ -21,7 +21,7 @@ static const reg_info reg_map[] = {
     {REG_ID, RO, 0, ID_VALUE},
     {REG_BUILD, RO, 0, 0},
     {REG_CTRL, RW, 0x3, 0},
-    {REG_STATUS, RO, 0, 0},
+    {REG_STATUS, RO, 0, 0x1},
     {REG_IRQ_STATUS, W1C, 0xF, 0},
     {REG_IRQ_MASK, RW, 0xF, 0},
     {REG_BUSY, RO, 0, 0},
@@ -32,21 +32,21 @@ static const reg_info reg_map[] = {
     {REG_GUARD, RW, 0x1FFF, 256},
     {REG_UW, RW, 0xFFFFFFFF, 0x1ACFFC1D},
     {REG_PILOT, RW, 0xFFFF, 0x396C},
-    {REG_SYNC_THR, RW, 0xFFFFFF, 0x00183060},
+    {REG_SYNC_THR, RW, 0xFFFFFF, 0x00183050},
     {REG_UW_LIMIT, RW, 0xFFF, 288},
-    {0x040, RW, 0xFFFFFFFF, 0x07B40605},
-    {0x044, RW, 0xFFFFFFFF, 0x00E7021E},
-    {0x048, RW, 0xFFFFFFFF, 0x01C2020F},
-    {0x04C, RW, 0xFFFFFFFF, 0x07B40605},
-    {0x050, RW, 0xFFFFFFFF, 0x0384041F},
-    {0x054, RW, 0xFFFFFFFF, 0x01C2020F},
+    {0x040, RW, 0xFFFFFFFF, 0x02010322},
+    {0x044, RW, 0xFFFFFFFF, 0x003B0112},
+    {0x048, RW, 0xFFFFFFFF, 0x03DA0302},
+    {0x04C, RW, 0xFFFFFFFF, 0x02010322},
+    {0x050, RW, 0xFFFFFFFF, 0x00E7021E},
+    {0x054, RW, 0xFFFFFFFF, 0x03DA0302},
     {REG_SEG_COMMIT, WO, 0, 0},
     {REG_CNT_CLEAR, WO, 0, 0},
 };
 
 typedef struct context {
   cbd_demod *demod;
-  int running, released, mode, status;
+  int running, released, mode, status, slips;
   long long start, jobs;
 } context;
 
@@ -191,6 +191,7 @@ void cbd_start_context(int ctx, long long start, unsigned word, const cbd_burst_
   c->mode = cfg->mode;
   c->start = start;
   c->jobs = 0;
+  c->slips = 0;
   cbd_demod_init(c->demod, ctx, start, word, cfg);
 }
 
@@ -233,8 +234,6 @@ static void finish(int ctx) {
 
   c->running = 0;
   c->status = status;
-  cbd_count(CNT_REC_OK + (status & 3), 1);
-  cbd_count(CNT_SLIP, (unsigned long long)cbd_demod_slips(c->demod));
 }
 
 static void run_jobs(void) {
@@ -253,7 +252,10 @@ static void run_jobs(void) {
         iq[2 * n + 1] = m.ring[(first + n) % CBD_RING][1];
       }
       c->jobs++;
-      if (cbd_demod_job(c->demod, iq)) finish(ctx);
+      int done = cbd_demod_job(c->demod, iq), slips = cbd_demod_slips(c->demod);
+      cbd_count(CNT_SLIP, (unsigned long long)(slips - c->slips));
+      c->slips = slips;
+      if (done) finish(ctx);
     }
   }
 }
@@ -387,7 +389,9 @@ void cbd_model_release(int ctx, long long stamp) {
     cbd_fail("release of context %d without a finished record", ctx);
     return;
   }
+  /* records count when their last word is accepted */
   c->released = 1;
+  cbd_count(CNT_REC_OK + (c->status & 3), 1);
   cbd_irq_event(IRQ_RECORD);
   if (c->status == 3) cbd_irq_event(IRQ_OVERRUN);
   cbd_model_alloc_release(ctx, stamp);

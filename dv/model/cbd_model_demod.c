@@ -13,11 +13,15 @@
 #define Z_RING 128
 #define W_RING 256
 #define UW_LENGTH 32
+#define BEAT_RING 64
 #define PILOT_LENGTH 16
 #define PILOT_SPACING 256
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
+#define FREQ_FIRST_TERM 16
+#define MF_KEPT 8
+#define STEPS_PER_JOB 8
 #define PHASE_SYMBOLS 8
 #define OBS_CAPACITY 32
 #define GAIN_NUMERATOR 3536390726LL
@@ -66,6 +70,8 @@ struct cbd_demod {
   int w_i[W_RING];
   int w_q[W_RING];
   long long w_count;
+  long long w_job_first; /* first MF sample of the current job */
+  int job_steps;
 
   /* estimates */
   int v_i[FREQ_SYMBOLS];
@@ -93,11 +99,12 @@ struct cbd_demod {
   int finished_now;
   int status;
   long long seen;
-  int soft_i[UW_LENGTH];
-  int soft_q[UW_LENGTH];
-  int dero_i[UW_LENGTH];
-  int dero_q[UW_LENGTH];
+  int beat_a[BEAT_RING]; /* soft I and Q of each symbol beat */
+  int beat_b[BEAT_RING];
+  int beat_di[BEAT_RING]; /* derotated I and Q of each symbol beat */
+  int beat_dq[BEAT_RING];
   int locked;
+  int alignment;
   int rotation;
   int lock_rotation;
   int slips;
@@ -191,8 +198,19 @@ static void rotate(int r, int i, int q, int *ri, int *rq) {
 }
 
 static int soft(int64_t x) {
-  int64_t s = rnd(x, 10);
-  return (int)(s > 7 ? 7 : s < -7 ? -7 : s);
+  int64_t s = asr(x, 10);
+  return (int)(s > 7 ? 7 : s < -8 ? -8 : s);
+}
+
+/* A soft value s stands for s + 1/2, so a record value is negated as ~s. Plain -s would turn -8 into 8, which
+   does not fit, and would leave the sign of 0 unchanged. */
+static void rotate_soft(int r, int i, int q, int *ri, int *rq) {
+  switch (r & 3) {
+  case 0: *ri = i; *rq = q; break;
+  case 1: *ri = q; *rq = ~i; break;
+  case 2: *ri = ~i; *rq = ~q; break;
+  default: *ri = ~q; *rq = i; break;
+  }
 }
 
 /* OBSERVATIONS */
@@ -255,6 +273,7 @@ int cbd_demod_front_job(cbd_demod *d, const int iq[2 * JOB_SAMPLES], int z[2 * J
   obs_clear(d, CBD_OBS_DDS, CBD_OBS_DDS);
   if (d->pending) {
     d->word += d->pending_delta;
+    d->pending_delta = 0;
     d->pending = 0;
   }
   obs_add(d, CBD_OBS_DDS)->field[CBD_OBS_WORD] = d->word;
@@ -328,14 +347,32 @@ static int log2_fixed(uint64_t x) {
   return 256 * e + CBD_LOG2_FRAC[m];
 }
 
+/* Soft and derotated pair of beat m in an alignment. Alignment 1 is used by OQPSK only and pairs the Q of the
+   beat before with the negated I of this one, because a half-symbol shift reflects the constellation. A soft
+   value is negated as -1 - s to keep its mid-rise meaning. */
+static void beat_pair(const cbd_demod *d, int alignment, long long m, int *si, int *sq, int *di, int *dq) {
+  int slot = (int)(m % BEAT_RING);
+  int before = (int)((m + BEAT_RING - 1) % BEAT_RING);
+  if (alignment == 0) {
+    *si = d->beat_a[slot];
+    *sq = d->beat_b[slot];
+    *di = d->beat_di[slot];
+    *dq = d->beat_dq[slot];
+  } else {
+    *si = m > 0 ? d->beat_b[before] : 0;
+    *sq = -1 - d->beat_a[slot];
+    *di = m > 0 ? d->beat_dq[before] : 0;
+    *dq = -d->beat_di[slot];
+  }
+}
+
 static void estimate_esn0(cbd_demod *d) {
   int64_t sum = 0;
   int64_t energy = 0;
   for (int i = 0; i < UW_LENGTH; i++) {
-    int slot = (int)((d->seen - UW_LENGTH + i) % UW_LENGTH);
-    int di;
-    int dq;
-    rotate(d->rotation, d->dero_i[slot], d->dero_q[slot], &di, &dq);
+    int si, sq, ui, uq, di, dq;
+    beat_pair(d, d->alignment, d->seen - UW_LENGTH + i, &si, &sq, &ui, &uq);
+    rotate(d->rotation, ui, uq, &di, &dq);
     int64_t u = uw_sign(d, i);
     sum += d->mode == MODE_BPSK ? u * di : asr(u * (di + dq) * 181, 8);
     energy += (int64_t)di * di + (int64_t)dq * dq;
@@ -348,8 +385,8 @@ static void estimate_esn0(cbd_demod *d) {
 }
 
 static void uw_lock(cbd_demod *d, uint32_t tau, long long index, int correlation) {
-  uint32_t offset = (d->mode == MODE_OQPSK ? 128u : 124u) << 16;
-  int64_t delta = (int64_t)((tau - offset) >> d->plan->sample_shift) - d->plan->mf_delay_q8;
+  uint32_t symbols = d->mode != MODE_OQPSK ? 124u : d->alignment ? 130u : 128u;
+  int64_t delta = (int64_t)((tau - (symbols << 16)) >> d->plan->sample_shift) - d->plan->mf_delay_q8;
 
   d->locked = 1;
   d->lock_rotation = d->rotation;
@@ -362,39 +399,36 @@ static void uw_lock(cbd_demod *d, uint32_t tau, long long index, int correlation
   record->field[CBD_OBS_INDEX] = index;
   record->field[CBD_OBS_ROTATION] = d->rotation;
   record->field[CBD_OBS_CORRELATION] = correlation;
+  record->field[CBD_OBS_ALIGNMENT] = d->alignment;
 }
 
-static void uw_search(cbd_demod *d, long long index, int di, int dq, uint32_t tau) {
-  int slot = (int)(d->seen % UW_LENGTH);
+static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
+  int alignments = d->mode == MODE_OQPSK ? 2 : 1;
+  int best_alignment = 0;
   int best = 0;
   int best_c = 0;
 
-  if (index >= d->cfg.uw_limit) {
-    finish(d, STATUS_NO_UW);
-    return;
-  }
-  d->soft_i[slot] = soft(di);
-  d->soft_q[slot] = soft(dq);
-  d->dero_i[slot] = di;
-  d->dero_q[slot] = dq;
-  d->seen++;
   if (d->seen < UW_LENGTH) return;
 
-  for (int r = 0; r < 4; r++) {
-    int c = 0;
-    for (int i = 0; i < UW_LENGTH; i++) {
-      int oldest = (int)((d->seen - UW_LENGTH + i) % UW_LENGTH);
-      int ri;
-      int rq;
-      rotate(r, d->soft_i[oldest], d->soft_q[oldest], &ri, &rq);
-      c += uw_sign(d, i) * projection(d, ri, rq);
-    }
-    if (r == 0 || c > best_c) {
-      best = r;
-      best_c = c;
+  /* ties go to the lower alignment, then the lower rotation */
+  for (int alignment = 0; alignment < alignments; alignment++) {
+    for (int r = 0; r < 4; r++) {
+      int c = 0;
+      for (int i = 0; i < UW_LENGTH; i++) {
+        int si, sq, di, dq, ri, rq;
+        beat_pair(d, alignment, d->seen - UW_LENGTH + i, &si, &sq, &di, &dq);
+        rotate(r, si, sq, &ri, &rq);
+        c += uw_sign(d, i) * projection(d, ri, rq);
+      }
+      if ((alignment == 0 && r == 0) || c > best_c) {
+        best_alignment = alignment;
+        best = r;
+        best_c = c;
+      }
     }
   }
   if (best_c >= scaled(d, d->cfg.uw_thr)) {
+    d->alignment = best_alignment;
     d->rotation = best;
     uw_lock(d, tau, index, best_c);
   }
@@ -418,32 +452,43 @@ static void pilot_check(cbd_demod *d) {
   }
   if (best_c < scaled(d, d->cfg.loss_thr)) {
     finish(d, STATUS_LOST);
-  } else if (best != 0 && best_c >= d->cfg.pilot_thr) {
+  } else if (best != 0 && best_c >= scaled(d, d->cfg.pilot_thr)) {
     d->rotation = (d->rotation + best) & 3;
     d->slips++;
   }
 }
 
+/* BPSK takes only di for its soft values, the UW and the pilots. Its dq enters the Es/N0 estimate alone. */
 static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t tau) {
-  int si;
-  int sq;
+  int slot = (int)(d->seen % BEAT_RING);
+  int si, sq, ui, uq;
 
   if (d->finished) return;
-  if (!d->locked) {
-    uw_search(d, index, di, dq, tau);
+  if (!d->locked && index >= d->cfg.uw_limit) {
+    finish(d, STATUS_NO_UW);
     return;
   }
 
-  rotate(d->rotation, soft(di), soft(dq), &si, &sq);
+  d->beat_a[slot] = soft(di);
+  d->beat_b[slot] = d->mode == MODE_BPSK ? 0 : soft(dq);
+  d->beat_di[slot] = di;
+  d->beat_dq[slot] = dq;
+  d->seen++;
+  if (!d->locked) {
+    uw_search(d, index, tau);
+    return;
+  }
+
+  beat_pair(d, d->alignment, d->seen - 1, &si, &sq, &ui, &uq);
   if (d->pilot_count > 0) {
     int position = PILOT_LENGTH - d->pilot_count;
-    d->pilot_i[position] = si;
-    d->pilot_q[position] = sq;
+    rotate(d->rotation, si, sq, &d->pilot_i[position], &d->pilot_q[position]);
     if (--d->pilot_count == 0) pilot_check(d);
     return;
   }
 
-  d->record[d->data_count++] = (unsigned char)(((sq & 0xF) << 4) | (si & 0xF));
+  rotate_soft(d->rotation, si, sq, &ui, &uq);
+  d->record[d->data_count++] = (unsigned char)(((uq & 0xF) << 4) | (ui & 0xF));
   if (d->data_count >= d->cfg.payload_len || d->data_count >= MAX_PAYLOAD) {
     finish(d, STATUS_OK);
   } else if (d->data_count % PILOT_SPACING == 0) {
@@ -453,8 +498,9 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
 
 /* BACK */
 
+/* Only the job's own MF samples and the ones kept from before it can be read, others read as zero */
 static int w_at(const cbd_demod *d, long long j, int q) {
-  if (j < 0) return 0;
+  if (j < 0 || j < d->w_job_first - MF_KEPT) return 0;
   if (j >= d->w_count || d->w_count - j > W_RING) {
     fprintf(stderr, "cbd_model_demod: MF sample %lld outside the history\n", j);
     abort();
@@ -539,7 +585,7 @@ static void back_step(cbd_demod *d) {
   if (d->mode == MODE_OQPSK) {
     if (k > 0) emit_symbol(d, symbol - 1, d->di_prev, mdq, d->tau);
   } else {
-    emit_symbol(d, symbol, di, d->mode == MODE_QPSK ? dq : 0, d->tau);
+    emit_symbol(d, symbol, di, dq, d->tau);
   }
   d->ui_prev = ui;
   d->uq_prev = uq;
@@ -556,6 +602,7 @@ static void back_step(cbd_demod *d) {
   d->iota = (int32_t)sat((int64_t)d->iota + asr(et * kit, 12), 24);
   d->tau += (4u << 16) + (uint32_t)asr(et * kpt, 8) + (uint32_t)d->iota;
   d->step++;
+  d->job_steps++;
 }
 
 static void estimate_frequency(cbd_demod *d) {
@@ -567,7 +614,7 @@ static void estimate_frequency(cbd_demod *d) {
   const int64_t limit = 1LL << 22;
 
   for (int m = 1; m <= FREQ_LAGS; m++) {
-    for (int k = m; k < FREQ_SYMBOLS; k++) {
+    for (int k = FREQ_FIRST_TERM; k < FREQ_SYMBOLS; k++) {
       int64_t a = d->v_i[k], b = d->v_q[k], c = d->v_i[k - m], e = d->v_q[k - m];
       re += a * c + b * e;
       im += b * c - a * e;
@@ -638,7 +685,8 @@ static void mf_sample(cbd_demod *d, int wi, int wq) {
     }
   }
 
-  while (d->loops_running && (long long)(d->tau >> 16) + 2 < d->w_count) back_step(d);
+  while (d->loops_running && d->job_steps < STEPS_PER_JOB && (long long)(d->tau >> 16) + 2 < d->w_count)
+    back_step(d);
 }
 
 static int z_at(const cbd_demod *d, long long m, int q) {
@@ -651,6 +699,8 @@ int cbd_demod_job_decimated(cbd_demod *d, const int z[2 * JOB_DECIMATED]) {
   obs_clear(d, CBD_OBS_Z, CBD_OBS_SYMBOL);
   obs_clear(d, CBD_OBS_CORRECTION, CBD_OBS_LOCK);
   if (d->lock_pending) d->tracking = 1;
+  d->w_job_first = d->w_count;
+  d->job_steps = 0;
 
   for (int m = 0; m < JOB_DECIMATED; m++) {
     long long index = d->z_count++;
@@ -721,7 +771,7 @@ void cbd_demod_header(const cbd_demod *d, unsigned words[8]) {
   words[2] = (unsigned)(timestamp & 0xFFFFFFFFu);
   words[3] = (unsigned)(timestamp >> 32);
   words[4] = d->locked ? (unsigned)d->fraction : 0;
-  words[5] = d->word;
+  words[5] = d->word + (d->pending ? d->pending_delta : 0);
   words[6] = d->locked ? (unsigned)d->esn0 & 0xFFFF : 0;
   words[7] = 0;
 }

@@ -40,7 +40,7 @@ enum {
   CBD_OBS_DDS,        /* DDS word used by the job: WORD */
   CBD_OBS_CORRECTION, /* frequency correction made in the job: WORD (the delta), ANGLE, SHIFT */
   CBD_OBS_ESTIMATE,   /* phase and amplitude estimate made in the job: GAIN, MAGNITUDE, ANGLE, THETA */
-  CBD_OBS_LOCK,       /* UW found in the job: INDEX of the last UW symbol, ROTATION, CORRELATION */
+  CBD_OBS_LOCK,       /* UW found in the job: INDEX of the last UW symbol, ROTATION, CORRELATION, ALIGNMENT */
   CBD_OBS_KINDS
 };
 
@@ -59,6 +59,7 @@ enum {
   CBD_OBS_MAGNITUDE,
   CBD_OBS_ROTATION,
   CBD_OBS_CORRELATION,
+  CBD_OBS_ALIGNMENT,
   CBD_OBS_FIELDS
 };
 

@@ -98,7 +98,7 @@ int cbd_scan_run(const int *iq, unsigned scan_cfg, unsigned scan_freeze, long lo
     scan.power[scan.slot][k] = (unsigned)(xr[k] * xr[k] + xi[k] * xi[k]);
     sum[k] = 0;
     for (int h = 0; h < HISTORY; h++) sum[k] += scan.power[h][k];
-    alpha_ok[k] = 16 * sum[k] > alpha * scan.floor[k];
+    alpha_ok[k] = learn >= 4 && 16 * sum[k] > alpha * scan.floor[k];
   }
   scan.slot = (scan.slot + 1) % HISTORY;
 

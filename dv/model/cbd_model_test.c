@@ -16,7 +16,8 @@
 enum {
   CTRL = 0x008, STATUS = 0x00C, IRQ_STATUS = 0x010, IRQ_MASK = 0x014, PILOT = 0x034, SEG_LOW = 0x080,
   SEG_HIGH = 0x084, SEG_CFG = 0x088, SEG_COMMIT = 0x0C0, CNT_CLEAR = 0x0FC, CNT_PEAKS = 0x100,
-  CNT_DETECT = 0x104, CNT_DROP = 0x110, CNT_IGNORED = 0x128, CNT_FRAMES = 0x138
+  CNT_DETECT = 0x104, CNT_MERGE = 0x108, CNT_DROP = 0x110, CNT_REC_OK = 0x114, CNT_IGNORED = 0x128,
+  CNT_FRAMES = 0x138
 };
 
 static int passed, failed;
@@ -187,6 +188,12 @@ static void test_noise(void) {
 
 /* SINGLE BURST AT 6 AND 20 DB */
 
+static unsigned record_total(void) {
+  unsigned total = 0;
+  for (int status = 0; status < 4; status++) total += reg_read(CNT_REC_OK + 4 * status);
+  return total;
+}
+
 static void test_burst(int mode, int rate, double ebn0) {
   int chan = cbd_chan_new("model_burst", 50.0), baud = rate ? 4800 : 2400;
   double freq = 3210.0;
@@ -206,12 +213,15 @@ static void test_burst(int mode, int rate, double ebn0) {
         tone_error, cbd_model_token(0, CBD_TOKEN_START), start);
 
   /* release after the record, then the context is free from the next frame */
-  check(cbd_model_record_count() == 1 && cbd_model_busy() == 1, "%d baud at %.0f dB: one record, context 0 busy",
+  check(cbd_model_record_count() == 1 && cbd_model_busy() == 1 && (reg_read(STATUS) & 3) == 2,
+        "%d baud at %.0f dB: one record, context 0 busy, record pending", baud, ebn0);
+  check(record_total() == 0 && !(reg_read(IRQ_STATUS) & 4), "%d baud at %.0f dB: record not counted before release",
         baud, ebn0);
   cbd_model_release(0, cbd_model_sample_count());
+  check(record_total() == 1 && (reg_read(IRQ_STATUS) & 4), "%d baud at %.0f dB: record counted at release", baud,
+        ebn0);
   run(chan, cbd_model_sample_count() + 256, NULL);
-  check(cbd_model_busy() == 0 && (reg_read(IRQ_STATUS) & 4), "%d baud at %.0f dB: released, record sent flagged",
-        baud, ebn0);
+  check(cbd_model_busy() == 0 && reg_read(STATUS) == 1, "%d baud at %.0f dB: released, pipeline idle", baud, ebn0);
   check_clean("burst");
   cbd_chan_free(chan);
 }
@@ -342,16 +352,87 @@ static void test_release_rule(void) {
   check_clean("release after tick");
 }
 
+/* TONE REFINEMENT WHILE PENDING */
+
+static int alloc_frame(long long frame, int tone, long long power) {
+  cbd_model_alloc_marker(frame);
+  return cbd_model_alloc_peak(frame, tone, power);
+}
+
+static void test_pending_tone(void) {
+  int ok;
+
+  cbd_model_reset(1, 1);
+  reg_write(CTRL, 3);
+  reg_write(SEG_LOW, (unsigned)-2000);
+  reg_write(SEG_HIGH, 2000);
+  reg_write(SEG_CFG, 0x08000009);
+  reg_write(SEG_COMMIT, 1);
+
+  ok = alloc_frame(10, 100, 50) == CBD_ALLOC_NEW;
+  ok &= alloc_frame(11, 150, 40) == CBD_ALLOC_MERGED && cbd_model_alloc_entry(0, CBD_ENTRY_TONE) == 100;
+  ok &= alloc_frame(12, 180, 60) == CBD_ALLOC_MERGED && cbd_model_alloc_entry(0, CBD_ENTRY_TONE) == 180;
+  ok &= alloc_frame(13, 180, 60) == CBD_ALLOC_MERGED && cbd_model_alloc_entry(0, CBD_ENTRY_TONE) == 180;
+  check(ok, "pending tone: a merged peak with a larger S replaces the tone, a smaller or equal one does not");
+
+  /* the radius is taken from the replaced tone */
+  ok = alloc_frame(14, 560, 70) == CBD_ALLOC_MERGED && cbd_model_alloc_entry(0, CBD_ENTRY_TONE) == 560;
+  ok &= alloc_frame(15, 100, 10) == CBD_ALLOC_NEW && cbd_model_alloc_entry(1, CBD_ENTRY_STATE) == CBD_TONE_PENDING;
+  check(ok, "pending tone: merge radius measured from the replaced tone");
+
+  for (long long f = 16; f < 21; f++) alloc_frame(f, 560, 1);
+  ok = alloc_frame(21, 560, 1) == CBD_ALLOC_ALLOCATED && cbd_model_token_count() == 1 &&
+       cbd_model_token(0, CBD_TOKEN_FREQ) == (560LL << 16) && cbd_model_token(0, CBD_TOKEN_UW_THR) == 80 &&
+       cbd_model_token(0, CBD_TOKEN_CAR_ACQ_KP) == 802 && cbd_model_token(0, CBD_TOKEN_CAR_TRK_KI) == 59 &&
+       cbd_model_token(0, CBD_TOKEN_TIM_KP) == 770;
+  ok &= alloc_frame(22, 600, 1000) == CBD_ALLOC_MERGED && cbd_model_alloc_entry(0, CBD_ENTRY_TONE) == 560;
+  check(ok && reg_read(CNT_MERGE) == 11, "pending tone: confirmed with the strongest tone, kept once tracked");
+  check_clean("pending tone");
+}
+
+/* SCANNER RESTART */
+
+static void test_scan_restart(void) {
+  int chan = cbd_chan_new("model_restart", 200.0), ok = 1, hot = 1;
+  long long floor_before[256];
+
+  /* before L = 4 the alpha test and near are false and the hot counts stay at zero */
+  setup(1, 1, 1, 64);
+  run(chan, 257, NULL);
+  for (int k = 0; k < 256; k++) {
+    ok &= cbd_model_scan_bin(k, CBD_BIN_FLOOR) == 0 && cbd_model_scan_bin(k, CBD_BIN_ALPHA) == 0;
+    hot &= cbd_model_scan_bin(k, CBD_BIN_HOT) == 0 && cbd_model_scan_bin(k, CBD_BIN_NEAR) == 0;
+  }
+  check(ok && hot && cbd_model_scan_learn_count() == 0, "scanner restart: no alpha test or hot count before L = 4");
+
+  run(chan, 128 * 40 + 257, NULL);
+  for (int k = 0; k < 256; k++) floor_before[k] = cbd_model_scan_bin(k, CBD_BIN_FLOOR_NEXT);
+  reg_write(CTRL, 0);
+  run(chan, 128 * 44, NULL);
+  reg_write(CTRL, 1);
+  run(chan, 128 * 43 + 257, NULL);
+
+  ok = cbd_model_scan_learn_count() == 0;
+  hot = 1;
+  for (int k = 0; k < 256; k++) {
+    ok &= floor_before[k] > 0 && cbd_model_scan_bin(k, CBD_BIN_FLOOR) == floor_before[k];
+    hot &= cbd_model_scan_bin(k, CBD_BIN_HOT) == cbd_model_scan_bin(k, CBD_BIN_NEAR);
+  }
+  check(ok && hot, "scanner restart: floor kept, hot counts cleared with the history");
+  check_clean("scanner restart");
+  cbd_chan_free(chan);
+}
+
 /* REGISTERS */
 
 static const struct {
   int addr;
   unsigned value;
 } reset_values[] = {
-    {0x000, 0xCBD00100}, {0x004, 0x00202003}, {0x008, 0}, {0x010, 0}, {0x014, 0}, {0x018, 0},
-    {0x020, 0x10043050}, {0x024, 48}, {0x028, 384}, {0x02C, 256}, {0x030, 0x1ACFFC1D}, {0x034, 0x396C},
-    {0x038, 0x00183060}, {0x03C, 288}, {0x040, 0x07B40605}, {0x044, 0x00E7021E}, {0x048, 0x01C2020F},
-    {0x04C, 0x07B40605}, {0x050, 0x0384041F}, {0x054, 0x01C2020F},
+    {0x000, 0xCBD00100}, {0x004, 0x00202003}, {0x008, 0}, {0x00C, 0x1}, {0x010, 0}, {0x014, 0}, {0x018, 0},
+    {0x01C, 0}, {0x020, 0x10043050}, {0x024, 48}, {0x028, 384}, {0x02C, 256}, {0x030, 0x1ACFFC1D},
+    {0x034, 0x396C}, {0x038, 0x00183050}, {0x03C, 288}, {0x040, 0x02010322}, {0x044, 0x003B0112},
+    {0x048, 0x03DA0302}, {0x04C, 0x02010322}, {0x050, 0x00E7021E}, {0x054, 0x03DA0302},
 };
 
 static int write_rejected(int addr, unsigned data, int strb) {
@@ -371,7 +452,6 @@ static void test_registers(void) {
   for (int s = 0; s < 4; s++)
     ok &= reg_read(SEG_LOW + 16 * s) == 0 && reg_read(SEG_HIGH + 16 * s) == 0 && reg_read(SEG_CFG + 16 * s) == 0x08000000;
   for (int c = 0; c < 16; c++) ok &= reg_read(0x100 + 4 * c) == 0;
-  ok &= (reg_read(STATUS) & (unsigned)cbd_model_read_mask(STATUS)) == 0;
   check(ok, "registers: reset values");
 
   ok = 1;
@@ -497,6 +577,8 @@ int main(int argc, char **argv) {
     test_registers();
     test_snapshot();
     test_scanner();
+    test_scan_restart();
+    test_pending_tone();
     test_tone(10.0);
     test_tone(10.1);
     test_tone(10.5);
