@@ -22,28 +22,11 @@ module cbd_idle_ctrl #(
   // The state that keeps the pipeline awake lives in the gated units and holds still while
   // their clock is off. The allocator's init valid opens the gate in the same cycle, so the
   // init handshake itself is clocked and waking costs no cycle.
-  localparam int unsigned HoldCycles = 7;
-
-  logic                          active;
-  logic                          enable;
-  logic [$clog2(HoldCycles+1)-1:0] hold_q;
+  logic active;
+  logic enable;
 
   assign active = |busy_i || |in_flight_i || record_pending_i;
-
-  // Keep the clock running a few cycles after the last activity, so that pulses and handshake
-  // flags registered in the gated units on their last active edge are cleared before the gate
-  // closes and never hold a stale value.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= '0;
-    end else if (active || init_valid_i) begin
-      hold_q <= ($clog2(HoldCycles+1))'(HoldCycles);
-    end else if (hold_q != '0) begin
-      hold_q <= hold_q - 1'b1;
-    end
-  end
-
-  assign enable = active || init_valid_i || hold_q != '0;
+  assign enable = active || init_valid_i;
 
   cbd_clock_gate u_pipe_gate (
       .clk_i    (clk_i),
