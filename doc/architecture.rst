@@ -131,7 +131,7 @@ DROPPED     confirmed tone that found no free context
 IGNORED     tone seen first while allocation was disabled, or confirmed while disabled
 ==========  ====================================================
 
-Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
+When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
 
 Frame marker
 ~~~~~~~~~~~~

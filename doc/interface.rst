@@ -158,7 +158,7 @@ Address       Name                Access  Reset         Fields
 0x13C         ``WORST_CATCHUP``   RO      0             largest catch-up samples of any record
 ============  ==================  ======  ============  ===============================================
 
-In the segment table n runs from 0 to 3. Segment reads return the shadow copy. ``SEG_CFG`` holds a payload length of 2,048 as 0x800.
+In the segment table n runs from 0 to 3. Segment reads return the shadow copy, and ``SEG_LOW`` and ``SEG_HIGH`` read back with bits 31:16 equal to bit 15, so a value read can be written back. ``SEG_CFG`` holds a payload length of 2,048 as 0x800.
 
 Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. The record counters, ``WORST_CATCHUP`` and the record and overrun interrupt bits count a record when its last word is accepted. ``CNT_CLEAR`` clears all of them and ``WORST_CATCHUP`` together. A counter event in the same cycle as the clear is lost.
 

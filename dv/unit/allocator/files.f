@@ -1,0 +1,3 @@
+rtl/cbd_pkg.sv
+rtl/cbd_allocator.sv
+dv/unit/allocator/tb_cbd_allocator.sv

@@ -1,0 +1,1222 @@
+// Self-checking testbench of the allocator against a frame-level model of the tone table.
+
+module tb_cbd_allocator;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam realtime ClockPeriod = 15.625ns;
+  localparam int unsigned CyclesPerSample = 4;
+  localparam int unsigned MaxFrames = 1024;
+  localparam longint unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned NumContexts = cbd_pkg::DefaultCfg.num_contexts;
+  localparam int unsigned NumEntries = NumContexts + cbd_pkg::DefaultCfg.num_untracked;
+  localparam int unsigned NumSegments = cbd_pkg::DefaultCfg.num_segments;
+  localparam int unsigned ExpiredW = $clog2(NumEntries + 1);
+
+  // SETTINGS AS SOFTWARE WROTE THEM
+
+  typedef struct {
+    bit enable;
+    int low;
+    int high;
+    int mode;
+    int rate;
+    int payload;
+  } segment_s;
+
+  typedef struct {
+    bit       alloc_enable;
+    int       radius;
+    int       guard;
+    segment_s segment[NumSegments];
+    int       uw;
+    int       pilot;
+    int       sync_thr;
+    int       uw_limit;
+    int       loop_kp[2][3];         // rate, then carrier acquisition, carrier tracking, timing
+    int       loop_ki[2][3];
+  } settings_s;
+
+  typedef struct {
+    int     ctx;
+    longint start;
+    int     tone;
+    int     segment;
+    int     mode;
+    int     rate;
+    int     payload;
+    int     frame;    // confirmation frame, relative
+  } token_s;
+
+  typedef struct {
+    int peaks;
+    int detections;
+    int merges;
+    int out_of_band;
+    int drops;
+    int ignored;
+    int expired;
+    int tone_full;
+  } counts_s;
+
+  // MODEL
+
+  // The tone table as the spec states it, with whole frame numbers and stamps.
+  class alloc_model;
+    typedef enum int {
+      Free,
+      Pending,
+      Tracked,
+      Dropped,
+      Ignored
+    } state_e;
+
+    state_e    state        [ NumEntries];
+    int        tone         [ NumEntries];
+    longint    power        [ NumEntries];
+    longint    first        [ NumEntries];
+    longint    last         [ NumEntries];
+    longint    estimate     [ NumEntries];
+    int        rate         [ NumEntries];
+    bit        busy         [NumContexts];
+    int        release_ctx  [          $];
+    longint    release_stamp[          $];
+    settings_s now;
+    longint    frame;
+    counts_s   counts;
+    token_s    tokens       [          $];
+    longint    frame_base;
+
+    function void reset(longint base);
+      foreach (state[e]) state[e] = Free;
+      foreach (busy[c]) busy[c] = 1'b0;
+      release_ctx.delete();
+      release_stamp.delete();
+      tokens.delete();
+      counts = '{default: 0};
+      now = '{default: 0};
+      frame = 0;
+      frame_base = base;
+    endfunction
+
+    function int lookup(int tone_value);
+      for (int s = 0; s < NumSegments; s++) begin
+        if (now.segment[s].enable && tone_value >= now.segment[s].low &&
+            tone_value <= now.segment[s].high) begin
+          return s;
+        end
+      end
+      return -1;
+    endfunction
+
+    function void release_context(int ctx, longint stamp);
+      release_ctx.push_back(ctx);
+      release_stamp.push_back(stamp);
+    endfunction
+
+    function void marker(longint f, settings_s settings);
+      int keep_ctx[$];
+      longint keep_stamp[$];
+      foreach (release_ctx[i]) begin
+        if (release_stamp[i] < 128 * f + 256) begin
+          busy[release_ctx[i]] = 1'b0;
+        end else begin
+          keep_ctx.push_back(release_ctx[i]);
+          keep_stamp.push_back(release_stamp[i]);
+        end
+      end
+      release_ctx   = keep_ctx;
+      release_stamp = keep_stamp;
+      for (int e = 0; e < NumEntries; e++) begin
+        if (state[e] != Free && f - last[e] > 2) begin
+          if (state[e] == Pending) counts.expired++;
+          state[e] = Free;
+        end
+      end
+      now   = settings;
+      frame = f;
+    endfunction
+
+    function void peak(int tone_value, longint power_value);
+      int band;
+      int hit;
+      counts.peaks++;
+      band = lookup(tone_value);
+      if (band < 0) begin
+        counts.out_of_band++;
+        return;
+      end
+      hit = -1;
+      for (int e = 0; e < NumEntries; e++) begin
+        int distance;
+        distance = (tone_value > tone[e]) ? tone_value - tone[e] : tone[e] - tone_value;
+        if (state[e] != Free && distance <= now.radius) begin
+          hit = e;
+          break;
+        end
+      end
+      if (hit >= 0) begin
+        int needed;
+        counts.merges++;
+        last[hit] = frame;
+        if (state[hit] == Pending && power_value > power[hit]) begin
+          tone[hit]  = tone_value;
+          power[hit] = power_value;
+        end
+        needed = (rate[hit] == 1) ? 11 : 16;
+        if (state[hit] == Pending && frame - first[hit] >= needed) begin
+          int band_now;
+          band_now = lookup(tone[hit]);
+          if (!now.alloc_enable || band_now < 0) begin
+            state[hit] = Ignored;
+            counts.ignored++;
+          end else begin
+            int ctx;
+            counts.detections++;
+            ctx = -1;
+            for (int c = NumContexts - 1; c >= 0; c--) if (!busy[c]) ctx = c;
+            if (ctx < 0) begin
+              state[hit] = Dropped;
+              counts.drops++;
+            end else begin
+              token_s token;
+              longint start;
+              state[hit] = Tracked;
+              busy[ctx] = 1'b1;
+              start = estimate[hit];
+              if (128 * frame - 7424 > start) start = 128 * frame - 7424;
+              if (start < 0) start = 0;
+              token.ctx = ctx;
+              token.start = start;
+              token.tone = tone[hit];
+              token.segment = band_now;
+              token.mode = now.segment[band_now].mode;
+              token.rate = now.segment[band_now].rate;
+              token.payload = now.segment[band_now].payload;
+              token.frame = int'(frame - frame_base);
+              tokens.push_back(token);
+            end
+          end
+        end
+        return;
+      end
+      for (int e = 0; e < NumEntries; e++) begin
+        if (state[e] == Free) begin
+          state[e] = now.alloc_enable ? Pending : Ignored;
+          if (!now.alloc_enable) counts.ignored++;
+          tone[e] = tone_value;
+          power[e] = power_value;
+          first[e] = frame;
+          last[e] = frame;
+          estimate[e] = 128 * (frame - 3) - now.guard;
+          rate[e] = now.segment[band].rate;
+          return;
+        end
+      end
+      counts.tone_full++;
+    endfunction
+
+    function int busy_count();
+      int n = 0;
+      foreach (busy[c]) n += busy[c];
+      return n;
+    endfunction
+  endclass
+
+  // DUT
+
+  logic                                         clk = 1'b0;
+  logic                                         rst_n = 1'b0;
+  logic                   [cbd_pkg::CountW-1:0] write_count;
+  logic                                         peak_valid;
+  logic                                         peak_ready;
+  cbd_pkg::peak_t                               peak;
+  logic                                         release_valid;
+  logic                   [  cbd_pkg::CtxW-1:0] release_ctx;
+  logic                                         alloc_enable;
+  logic                   [                9:0] merge_radius;
+  logic                   [               12:0] guard;
+  cbd_pkg::segment_t      [    NumSegments-1:0] segments;
+  cbd_pkg::burst_cfg_t    [                1:0] burst_cfg;
+  logic                                         token_valid;
+  logic                                         token_ready;
+  cbd_pkg::token_t                              token;
+  logic                   [    NumContexts-1:0] busy;
+  cbd_pkg::front_events_t                       events;
+  logic                   [       ExpiredW-1:0] expired_count;
+  logic                                         quiescent;
+
+  cbd_allocator u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .write_count_i  (write_count),
+      .peak_valid_i   (peak_valid),
+      .peak_ready_o   (peak_ready),
+      .peak_i         (peak),
+      .release_valid_i(release_valid),
+      .release_ctx_i  (release_ctx),
+      .alloc_enable_i (alloc_enable),
+      .merge_radius_i (merge_radius),
+      .guard_i        (guard),
+      .segments_i     (segments),
+      .burst_cfg_i    (burst_cfg),
+      .token_valid_o  (token_valid),
+      .token_ready_i  (token_ready),
+      .token_o        (token),
+      .busy_o         (busy),
+      .events_o       (events),
+      .expired_count_o(expired_count),
+      .quiescent_o    (quiescent)
+  );
+
+  always #(ClockPeriod / 2) clk = ~clk;
+
+  assign write_count = count;
+
+  // TESTBENCH STATE
+
+  alloc_model model;
+  settings_s  written;  // registers as software left them
+  settings_s  snapshot;  // taken at the latest tick
+  settings_s  history                                     [MaxFrames];
+  typedef struct {
+    int     tone;
+    longint power;
+  } sighting_s;
+
+  sighting_s frame_peaks                              [MaxFrames] [$];
+  bit        frame_skipped                            [MaxFrames];
+  longint    frame_base;
+  longint    count;
+  int        phase;
+  longint    cycle;
+  int        ticked;  // relative frames ticked so far
+  int        errors;
+  int        checks;
+  string     test_name;
+
+  typedef struct {
+    bit     marker;
+    longint frame;
+    int     tone;
+    longint power;
+  } item_s;
+
+  item_s   scan_queue                                                      [          $];
+  int      peak_gap_percent;
+  int      token_ready_percent;
+  longint  token_block_until;  // no token is taken before this count
+
+  // Record unit: releases after a delay, or at a given count
+  bit      auto_release;
+  int      release_delay_min;
+  int      release_delay_max;
+  int      manual_ctx                                                      [          $];
+  longint  manual_count                                                    [          $];
+  int      pending_ctx                                                     [          $];
+  longint  pending_cycle                                                   [          $];
+  longint  release_stamps                                                  [NumContexts];
+
+  counts_s seen;
+  int      frame_busy;  // cycles the allocator worked in the current frame
+  int      frame_busy_max;
+  token_s  taken                                                           [          $];
+  int      expiry_pulses                                                   [          $];
+
+  // SETTINGS TO PORTS
+
+  always_comb begin
+    alloc_enable = snapshot.alloc_enable;
+    merge_radius = 10'(snapshot.radius);
+    guard = 13'(snapshot.guard);
+    for (int s = 0; s < NumSegments; s++) begin
+      segments[s].low = 16'(snapshot.segment[s].low);
+      segments[s].high = 16'(snapshot.segment[s].high);
+      segments[s].mode = cbd_pkg::mode_e'(snapshot.segment[s].mode);
+      segments[s].rate = cbd_pkg::rate_e'(snapshot.segment[s].rate);
+      segments[s].payload_len = 12'(snapshot.segment[s].payload);
+      segments[s].enable = snapshot.segment[s].enable;
+    end
+    for (int r = 0; r < 2; r++) begin
+      burst_cfg[r] = '0;
+      burst_cfg[r].rate = cbd_pkg::rate_e'(r);
+      burst_cfg[r].uw = 32'(snapshot.uw);
+      burst_cfg[r].pilot = 16'(snapshot.pilot);
+      burst_cfg[r].uw_thr = 8'(snapshot.sync_thr);
+      burst_cfg[r].pilot_thr = 8'(snapshot.sync_thr >> 8);
+      burst_cfg[r].loss_thr = 8'(snapshot.sync_thr >> 16);
+      burst_cfg[r].uw_limit = 12'(snapshot.uw_limit);
+      burst_cfg[r].loops.carrier_acq.kp = 16'(snapshot.loop_kp[r][0]);
+      burst_cfg[r].loops.carrier_acq.ki = 16'(snapshot.loop_ki[r][0]);
+      burst_cfg[r].loops.carrier_trk.kp = 16'(snapshot.loop_kp[r][1]);
+      burst_cfg[r].loops.carrier_trk.ki = 16'(snapshot.loop_ki[r][1]);
+      burst_cfg[r].loops.timing.kp = 16'(snapshot.loop_kp[r][2]);
+      burst_cfg[r].loops.timing.ki = 16'(snapshot.loop_ki[r][2]);
+    end
+  end
+
+  function automatic settings_s default_settings();
+    settings_s s;
+    s = '{default: 0};
+    s.alloc_enable = 1'b1;
+    s.radius = 384;
+    s.guard = 256;
+    for (int i = 0; i < NumSegments; i++) begin
+      s.segment[i] = '{enable: 1'b0, low: 0, high: 0, mode: 0, rate: 0, payload: 2048};
+    end
+    s.segment[0] = '{enable: 1'b1, low: -30000, high: 30000, mode: 1, rate: 1, payload: 1000};
+    s.uw = 32'h1ACF_FC1D;
+    s.pilot = 16'h396C;
+    s.sync_thr = 32'h0018_3060;
+    s.uw_limit = 288;
+    s.loop_kp = '{'{'h322, 'h21E, 'h10F}, '{'h322, 'h112, 'h10F}};
+    s.loop_ki = '{'{'h201, 'hE7, 'h74}, '{'h201, 'h3B, 'h74}};
+    return s;
+  endfunction
+
+  // CHECKS
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s: %s", test_name, message);
+  endfunction
+
+  function automatic void check_token(token_s expected);
+    settings_s s;
+    int r;
+    checks++;
+    s = history[expected.frame];
+    r = expected.rate;
+    if (token.kind != cbd_pkg::TokInit || token.ctx != 5'(expected.ctx) ||
+        token.start != 64'(expected.start) || token.freq != {16'(expected.tone), 16'd0} ||
+        token.void_job != 1'b0 || token.cfg.mode != cbd_pkg::mode_e'(expected.mode) ||
+        token.cfg.rate != cbd_pkg::rate_e'(r) || token.cfg.segment != 2'(expected.segment) ||
+        token.cfg.payload_len != 12'(expected.payload) || token.cfg.uw != 32'(s.uw) ||
+        token.cfg.pilot != 16'(s.pilot) || token.cfg.uw_thr != 8'(s.sync_thr) ||
+        token.cfg.pilot_thr != 8'(s.sync_thr >> 8) || token.cfg.loss_thr != 8'(s.sync_thr >> 16) ||
+        token.cfg.uw_limit != 12'(s.uw_limit) ||
+        token.cfg.loops.carrier_acq.kp != 16'(s.loop_kp[r][0]) ||
+        token.cfg.loops.carrier_acq.ki != 16'(s.loop_ki[r][0]) ||
+        token.cfg.loops.carrier_trk.kp != 16'(s.loop_kp[r][1]) ||
+        token.cfg.loops.carrier_trk.ki != 16'(s.loop_ki[r][1]) ||
+        token.cfg.loops.timing.kp != 16'(s.loop_kp[r][2]) ||
+        token.cfg.loops.timing.ki != 16'(s.loop_ki[r][2])) begin
+      fail($sformatf(
+           "token ctx %0d start %0d freq %h seg %0d mode %0d rate %0d len %0d, expected ctx %0d start %0d tone %0d seg %0d mode %0d rate %0d len %0d",
+           token.ctx,
+           token.start,
+           token.freq,
+           token.cfg.segment,
+           token.cfg.mode,
+           token.cfg.rate,
+           token.cfg.payload_len,
+           expected.ctx,
+           expected.start,
+           expected.tone,
+           expected.segment,
+           expected.mode,
+           expected.rate,
+           expected.payload
+           ));
+    end
+  endfunction
+
+  function automatic void check_state(string where);
+    logic [NumContexts-1:0] expected_busy;
+    checks++;
+    for (int c = 0; c < NumContexts; c++) expected_busy[c] = model.busy[c];
+    if (busy !== expected_busy) begin
+      fail($sformatf("%s: busy %h, expected %h", where, busy, expected_busy));
+    end
+    if (seen != model.counts) begin
+      fail($sformatf(
+           "%s: events peak %0d det %0d merge %0d oob %0d drop %0d ign %0d exp %0d full %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d",
+           where,
+           seen.peaks,
+           seen.detections,
+           seen.merges,
+           seen.out_of_band,
+           seen.drops,
+           seen.ignored,
+           seen.expired,
+           seen.tone_full,
+           model.counts.peaks,
+           model.counts.detections,
+           model.counts.merges,
+           model.counts.out_of_band,
+           model.counts.drops,
+           model.counts.ignored,
+           model.counts.expired,
+           model.counts.tone_full
+           ));
+    end
+  endfunction
+
+  // CLOCKED DRIVERS AND MONITORS
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "%s: watchdog after %0d cycles", test_name, cycle);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peak_valid    <= 1'b0;
+      peak          <= '0;
+      release_valid <= 1'b0;
+      release_ctx   <= '0;
+      token_ready   <= 1'b0;
+    end else begin
+      // Monitors see the values of the cycle that ends at this edge
+      if (release_valid) begin
+        model.release_context(int'(release_ctx), count);
+        release_stamps[release_ctx] = count;
+      end
+      if (peak_valid && peak_ready) begin
+        item_s item;
+        item = scan_queue.pop_front();
+        if (item.marker) begin
+          model.marker(item.frame, history[item.frame-frame_base]);
+        end else begin
+          model.peak(item.tone, item.power);
+        end
+      end
+      if (token_valid && token_ready) begin
+        token_s expected;
+        if (model.tokens.size() == 0) begin
+          fail($sformatf("unexpected token for context %0d", token.ctx));
+        end else begin
+          expected = model.tokens.pop_front();
+          check_token(expected);
+          taken.push_back(expected);
+          if (auto_release) begin
+            pending_ctx.push_back(expected.ctx);
+            pending_cycle.push_back(cycle + $urandom_range(release_delay_max, release_delay_min));
+          end
+        end
+      end
+      seen.peaks += events.peak;
+      seen.detections += events.detection;
+      seen.merges += events.merge;
+      seen.out_of_band += events.out_of_band;
+      seen.drops += events.drop;
+      seen.ignored += events.ignored;
+      seen.tone_full += events.tone_full;
+      if (events.expired) begin
+        seen.expired += int'(expired_count);
+        expiry_pulses.push_back(int'(expired_count));
+      end
+      if (!events.expired && expired_count != '0) begin
+        fail("expired count without its event");
+      end
+
+      if (!quiescent) frame_busy++;
+
+      // Sample count and frame tick
+      if (phase == CyclesPerSample - 1) begin
+        phase <= 0;
+        count <= count + 1;
+        if (count % 128 == 127 && count >= 255 + frame_base * 128) begin
+          longint f;
+          f = (count - 255) / 128;
+          snapshot = written;
+          history[f-frame_base] = written;
+          ticked = int'(f - frame_base) + 1;
+          if (frame_busy > frame_busy_max) frame_busy_max = frame_busy;
+          frame_busy = 0;
+          if (quiescent && scan_queue.size() == 0 && !peak_valid) begin
+            check_state($sformatf("frame %0d", f - frame_base));
+          end
+          if (!frame_skipped[f-frame_base]) begin
+            sighting_s sightings[$];
+            scan_queue.push_back('{marker: 1'b1, frame: f, tone: 0, power: 0});
+            sightings = frame_peaks[f-frame_base];
+            sightings.sort() with (((item.tone + 128) >>> 8) & 255);
+            foreach (sightings[i]) begin
+              scan_queue.push_back('{marker: 1'b0, frame: f, tone: sightings[i].tone,
+                                   power: sightings[i].power});
+            end
+          end
+        end
+      end else begin
+        phase <= phase + 1;
+      end
+
+      // Scanner
+      // The item on the port stays at the head of the queue until it is taken
+      if (!peak_valid || peak_ready) begin
+        if (scan_queue.size() != 0 && $urandom_range(99) >= peak_gap_percent) begin
+          item_s next;
+          next = scan_queue[0];
+          peak_valid  <= 1'b1;
+          peak.marker <= next.marker;
+          peak.frame  <= 32'(next.frame);
+          peak.tone   <= 16'(next.tone);
+          peak.power  <= 34'(next.power);
+        end else begin
+          peak_valid <= 1'b0;
+          peak <= 'x;
+        end
+      end
+
+      token_ready   <= (count >= token_block_until) && ($urandom_range(99) < token_ready_percent);
+
+      // Record unit, one release a cycle
+      release_valid <= 1'b0;
+      if (manual_ctx.size() != 0 && count >= manual_count[0]) begin
+        release_valid <= 1'b1;
+        release_ctx   <= 5'(manual_ctx.pop_front());
+        void'(manual_count.pop_front());
+      end else if (pending_ctx.size() != 0 && cycle >= pending_cycle[0]) begin
+        release_valid <= 1'b1;
+        release_ctx   <= 5'(pending_ctx.pop_front());
+        void'(pending_cycle.pop_front());
+      end
+    end
+  end
+
+  // TEST HELPERS
+
+  task automatic start_test(string name, longint first_count = 0);
+    test_name = name;
+    rst_n = 1'b0;
+    frame_base = first_count / 128;
+    count = first_count;
+    phase = 0;
+    ticked = 0;
+    written = default_settings();
+    snapshot = default_settings();
+    foreach (frame_peaks[f]) frame_peaks[f].delete();
+    foreach (frame_skipped[f]) frame_skipped[f] = 1'b0;
+    foreach (history[f]) history[f] = default_settings();
+    scan_queue.delete();
+    manual_ctx.delete();
+    manual_count.delete();
+    pending_ctx.delete();
+    pending_cycle.delete();
+    taken.delete();
+    expiry_pulses.delete();
+    seen = '{default: 0};
+    frame_busy = 0;
+    frame_busy_max = 0;
+    auto_release = 1'b0;
+    release_delay_min = 200;
+    release_delay_max = 3000;
+    peak_gap_percent = 20;
+    token_ready_percent = 80;
+    token_block_until = 0;
+    model.reset(frame_base);
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  localparam longint DefaultPower = 1000;
+
+  function automatic void add_peak(int f, int tone, longint power = DefaultPower);
+    frame_peaks[f].push_back('{tone: tone, power: power});
+  endfunction
+
+  function automatic void add_carrier(int tone, int first, int last, int step = 1,
+                                      longint power = DefaultPower);
+    for (int f = first; f <= last; f += step) add_peak(f, tone, power);
+  endfunction
+
+  task automatic wait_frame(int f);
+    while (ticked <= f) @(posedge clk);
+  endtask
+
+  // Runs until every frame up to `last` is processed, then checks busy set and events
+  task automatic finish_test(int last);
+    wait_frame(last + 1);
+    repeat (20) @(posedge clk);
+    while (!(quiescent && scan_queue.size() == 0 && !peak_valid)) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check_state("end");
+    if (model.tokens.size() != 0) begin
+      fail($sformatf("%0d expected tokens never sent", model.tokens.size()));
+    end
+    $display(
+        "%s: %0d tokens, %0d detections, %0d drops, %0d expired, busy %0d, at most %0d cycles a frame",
+        test_name, taken.size(), seen.detections, seen.drops, seen.expired, $countones(busy),
+        frame_busy_max);
+  endtask
+
+  function automatic void expect_equal(string what, longint value, longint expected);
+    checks++;
+    if (value != expected) fail($sformatf("%s is %0d, expected %0d", what, value, expected));
+  endfunction
+
+  function automatic int tone_of_bin(int bin);
+    return bin * 256;
+  endfunction
+
+  // TESTS
+
+  // Thirty-two tones three bins apart start together and all take a context
+  task automatic test_thirty_two_tones();
+    int order[$];
+    start_test("thirty_two_tones");
+    // Peaks back to back and every token taken at once, for the cycle count
+    peak_gap_percent = 0;
+    token_ready_percent = 100;
+    for (int i = 0; i < 32; i++) add_carrier(tone_of_bin(-48 + 3 * i), 10, 30);
+    finish_test(40);
+    expect_equal("detections", seen.detections, 32);
+    expect_equal("tokens", taken.size(), 32);
+    expect_equal("drops", seen.drops, 0);
+    expect_equal("busy contexts", $countones(busy), 32);
+    // Contexts go out in bin order of the confirmation frame: positive bins first
+    for (int i = 16; i < 32; i++) order.push_back(tone_of_bin(-48 + 3 * i));
+    for (int i = 0; i < 16; i++) order.push_back(tone_of_bin(-48 + 3 * i));
+    foreach (taken[i]) begin
+      expect_equal($sformatf("context of token %0d", i), taken[i].ctx, i);
+      expect_equal($sformatf("tone of token %0d", i), taken[i].tone, order[i]);
+      expect_equal($sformatf("frame of token %0d", i), taken[i].frame, 21);
+    end
+  endtask
+
+  // A 33rd burst finds every context busy: one drop, no token, and its lines expire quietly
+  task automatic test_drop_thirty_third();
+    int dropped_tone;
+    start_test("drop_thirty_third");
+    for (int i = 0; i < 33; i++) add_carrier(tone_of_bin(-48 + 3 * i), 10, 30);
+    dropped_tone = tone_of_bin(-3);  // last in bin order
+    finish_test(45);
+    expect_equal("detections", seen.detections, 33);
+    expect_equal("drops", seen.drops, 1);
+    expect_equal("tokens", taken.size(), 32);
+    foreach (taken[i]) begin
+      if (taken[i].tone == dropped_tone) fail("the dropped tone got a token");
+    end
+    expect_equal("expired", seen.expired, 0);
+    expect_equal("balance", seen.detections, 0 + seen.drops + $countones(busy));
+  endtask
+
+  // Preamble lines at f +- Rs/2 for fewer than C frames are never confirmed
+  task automatic test_preamble_lines();
+    start_test("preamble_lines");
+    written.segment[1] = '{
+        enable: 1'b1,
+        low: -30000,
+        high: -12000,
+        mode: 0,
+        rate: 0,
+        payload: 500
+    };
+    written.segment[0] = '{
+        enable: 1'b1,
+        low: -11999,
+        high: 30000,
+        mode: 1,
+        rate: 1,
+        payload: 1000
+    };
+    // 4,800 baud: carrier for 16 frames, then lines 8 bins away for ten frames
+    add_carrier(2000, 10, 25);
+    add_carrier(2000 - 2048, 26, 35);
+    add_carrier(2000 + 2048, 26, 35);
+    // 2,400 baud: carrier for 32 frames, then lines 4 bins away for fifteen frames
+    add_carrier(-20000, 10, 41);
+    add_carrier(-20000 - 1024, 42, 56);
+    add_carrier(-20000 + 1024, 42, 56);
+    // Boundary: a tone seen for C frames stays pending, one seen for C + 1 frames is confirmed
+    add_carrier(9000, 60, 70);
+    add_carrier(12000, 60, 71);
+    add_carrier(-15000, 60, 75);
+    add_carrier(-18000, 60, 76);
+    finish_test(85);
+    expect_equal("detections", seen.detections, 4);
+    expect_equal("expired", seen.expired, 6);
+    foreach (taken[i]) begin
+      if (taken[i].tone != 2000 && taken[i].tone != -20000 && taken[i].tone != 12000 &&
+          taken[i].tone != -18000)
+        fail($sformatf("tone %0d confirmed", taken[i].tone));
+    end
+  endtask
+
+  // Allocation enable set while a tone is seen leaves that tone unallocated
+  task automatic test_enable_mid_carrier();
+    start_test("enable_mid_carrier");
+    written.alloc_enable = 1'b0;
+    add_carrier(5000, 10, 40);
+    wait_frame(13);
+    written.alloc_enable = 1'b1;  // seen from frame 14
+    // After the tone has aged out the same frequency is a new tone
+    add_carrier(5000, 50, 65);
+    // Confirmed while disabled, then enabled again: never allocated
+    add_carrier(-7000, 60, 90);
+    wait_frame(64);
+    written.alloc_enable = 1'b0;
+    wait_frame(74);
+    written.alloc_enable = 1'b1;
+    finish_test(95);
+    expect_equal("detections", seen.detections, 1);
+    expect_equal("tokens", taken.size(), 1);
+    expect_equal("ignored", seen.ignored, 2);
+    expect_equal("expired", seen.expired, 0);
+    if (taken.size() == 1) expect_equal("confirmation frame", taken[0].frame, 61);
+  endtask
+
+  // Peaks outside the enabled segments, edges, overlaps and the rate of each segment
+  task automatic test_out_of_band();
+    int in_band[$];
+    start_test("out_of_band");
+    written.segment[0] = '{
+        enable: 1'b1,
+        low: -2000,
+        high: -1000,
+        mode: 0,
+        rate: 0,
+        payload: 100
+    };
+    written.segment[1] = '{
+        enable: 1'b1,
+        low: -1500,
+        high: 3000,
+        mode: 1,
+        rate: 1,
+        payload: 200
+    };
+    written.segment[2] = '{
+        enable: 1'b0,
+        low: 5000,
+        high: 6000,
+        mode: 2,
+        rate: 1,
+        payload: 300
+    };
+    written.segment[3] = '{
+        enable: 1'b1,
+        low: 7000,
+        high: 7000,
+        mode: 2,
+        rate: 1,
+        payload: 400
+    };
+    in_band = '{-2000, -1200, 0, 3000, 7000};
+    foreach (in_band[i]) add_carrier(in_band[i], 10, 30);
+    add_carrier(-2001, 10, 30);
+    add_carrier(3001, 10, 30);  // next to an in-band tone, dropped before the merge
+    add_carrier(5500, 10, 30);
+    add_carrier(7001, 10, 30);
+    add_carrier(-32768, 10, 30);
+    add_carrier(32767, 10, 30);
+    finish_test(40);
+    expect_equal("out of band", seen.out_of_band, 6 * 21);
+    expect_equal("detections", seen.detections, 5);
+    foreach (taken[i]) begin
+      case (taken[i].tone)
+        -2000, -1200: begin
+          expect_equal("segment", taken[i].segment, 0);
+          expect_equal("frame", taken[i].frame, 26);
+        end
+        0, 3000: begin
+          expect_equal("segment", taken[i].segment, 1);
+          expect_equal("frame", taken[i].frame, 21);
+        end
+        7000: expect_equal("segment", taken[i].segment, 3);
+        default: fail($sformatf("tone %0d confirmed", taken[i].tone));
+      endcase
+    end
+  endtask
+
+  // Segment table changes between detections: each uses the table of its frame's tick
+  task automatic test_segment_commit();
+    start_test("segment_commit");
+    written.segment[0] = '{
+        enable: 1'b1,
+        low: -10000,
+        high: 10000,
+        mode: 0,
+        rate: 1,
+        payload: 500
+    };
+    add_carrier(1000, 10, 30);  // confirmed at 21 under the first table
+    add_carrier(4000, 20, 40);  // first seen at 4,800 baud, confirmed at 31 under the second
+    add_carrier(-4000, 25, 50);  // first seen at 2,400 baud, confirmed at 41
+    wait_frame(22);
+    written.segment[0] = '{
+        enable: 1'b1,
+        low: -10000,
+        high: 10000,
+        mode: 1,
+        rate: 0,
+        payload: 1200
+    };
+    written.uw = 32'h1234_5678;
+    // A tone moved out of band before its confirmation is ignored. Its later peaks are in band
+    // and merge with it.
+    add_carrier(14600, 45, 50);
+    add_carrier(14400, 51, 70);
+    written.segment[1] = '{
+        enable: 1'b1,
+        low: 14000,
+        high: 16000,
+        mode: 2,
+        rate: 1,
+        payload: 700
+    };
+    wait_frame(50);
+    written.segment[1].enable = 1'b0;
+    written.segment[2] = '{
+        enable: 1'b1,
+        low: 14000,
+        high: 14500,
+        mode: 0,
+        rate: 1,
+        payload: 700
+    };
+    finish_test(80);
+    expect_equal("detections", seen.detections, 3);
+    expect_equal("ignored", seen.ignored, 1);
+    foreach (taken[i]) begin
+      case (taken[i].tone)
+        1000: begin
+          expect_equal("first mode", taken[i].mode, 0);
+          expect_equal("first rate", taken[i].rate, 1);
+          expect_equal("first frame", taken[i].frame, 21);
+        end
+        4000: begin
+          expect_equal("second mode", taken[i].mode, 1);
+          expect_equal("second rate", taken[i].rate, 0);
+          expect_equal("second payload", taken[i].payload, 1200);
+          expect_equal("second frame", taken[i].frame, 31);
+        end
+        -4000:   expect_equal("third frame", taken[i].frame, 41);
+        default: fail($sformatf("tone %0d confirmed", taken[i].tone));
+      endcase
+    end
+  endtask
+
+  // The settings of frame f hold for all its peaks, even when they are taken after tick f + 1
+  task automatic test_late_peaks();
+    start_test("late_peaks");
+    written.segment[0] = '{
+        enable: 1'b1,
+        low: -10000,
+        high: 10000,
+        mode: 0,
+        rate: 1,
+        payload: 500
+    };
+    add_carrier(100, 10, 30);  // confirmed at 21, first in bin order
+    add_carrier(-512, 10, 30);  // confirmed at 21, last in bin order
+    // The first token of frame 21 is held past tick 22, which brings new settings
+    token_block_until = 128 * (frame_base + 24) + 20;
+    wait_frame(21);
+    written.segment[0].mode = 2;
+    written.segment[0].payload = 900;
+    written.alloc_enable = 1'b0;
+    wait_frame(22);
+    if (taken.size() != 0) begin
+      fail("the first token of frame 21 was not held");
+    end
+    finish_test(40);
+    expect_equal("detections", seen.detections, 2);
+    foreach (taken[i]) begin
+      expect_equal("mode", taken[i].mode, 0);
+      expect_equal("payload", taken[i].payload, 500);
+    end
+  endtask
+
+  // Merge at the radius, into the lowest-numbered entry, with the entry's tone kept
+  task automatic test_merge_rule();
+    start_test("merge_rule");
+    add_peak(10, 1000);  // entry 0
+    add_peak(11, 615);  // 385 away: entry 1
+    add_peak(11, 1384);  // 384 away: merges into entry 0
+    // Closer to entry 1, but entry 0 is within the radius and takes it. Entry 1 expires.
+    add_carrier(800, 12, 25);
+    finish_test(30);
+    expect_equal("detections", seen.detections, 1);
+    expect_equal("expired", seen.expired, 1);
+    expect_equal("merges", seen.merges, 1 + 14);
+    if (taken.size() == 1) begin
+      expect_equal("tone", taken[0].tone, 1000);
+      expect_equal("frame", taken[0].frame, 21);
+    end
+  endtask
+
+  // While pending, a stronger sighting moves the tone, and the confirmation looks at the new one
+  task automatic test_strongest_sighting();
+    start_test("strongest_sighting");
+    written.segment[0] = '{enable: 1'b1, low: -30000, high: 1999, mode: 1, rate: 1, payload: 1000};
+    written.segment[1] = '{enable: 1'b1, low: 2000, high: 30000, mode: 2, rate: 1, payload: 700};
+    add_peak(10, 1900, 100);
+    add_peak(11, 2100, 500);  // stronger: the tone becomes 2100, in segment 1
+    add_peak(12, 1950, 500);  // as strong: no change
+    add_carrier(2100, 13, 21, 1, 200);  // confirmed at 21
+    // Tracked: a stronger peak no longer moves the tone, so 2860 is a new tone
+    add_carrier(2480, 22, 24, 1, 9000);
+    add_peak(25, 2860);
+    // The confirming peak itself is the strongest
+    add_carrier(-5000, 40, 50, 1, 100);
+    add_peak(51, -5100, 800);
+    finish_test(60);
+    expect_equal("detections", seen.detections, 2);
+    expect_equal("expired", seen.expired, 1);
+    expect_equal("merges", seen.merges, 2 + 9 + 3 + 11);
+    foreach (taken[i]) begin
+      if (taken[i].frame == 21) begin
+        expect_equal("moved tone", taken[i].tone, 2100);
+        expect_equal("segment of the moved tone", taken[i].segment, 1);
+        expect_equal("mode of the moved tone", taken[i].mode, 2);
+      end else begin
+        expect_equal("tone of the confirming peak", taken[i].tone, -5100);
+        expect_equal("frame", taken[i].frame, 51);
+      end
+    end
+  endtask
+
+  // A burst that starts on the preamble line of a busy context is confirmed like any other
+  task automatic test_busy_line();
+    start_test("busy_line");
+    add_carrier(4000, 10, 25);  // context 0, then its lines at 4,800 baud
+    add_carrier(4000 - 2048, 26, 35);
+    add_carrier(4000 + 2048, 26, 35);
+    add_carrier(4000 + 2048, 36, 49);  // a new burst on the upper line
+    finish_test(60);
+    expect_equal("detections", seen.detections, 2);
+    expect_equal("expired", seen.expired, 1);
+    expect_equal("tokens", taken.size(), 2);
+    if (taken.size() == 2) begin
+      expect_equal("second tone", taken[1].tone, 4000 + 2048);
+      expect_equal("second frame", taken[1].frame, 37);
+      expect_equal("second context", taken[1].ctx, 1);
+    end
+  endtask
+
+  // Release rule at the frame boundary and the order of releases
+  task automatic test_release_rule();
+    int f;
+    start_test("release_rule");
+    for (int i = 0; i < 32; i++) add_carrier(tone_of_bin(-48 + 3 * i), 10, 30);
+    // Tones that confirm in frames 50, 51 and 62
+    add_carrier(tone_of_bin(100), 39, 55);
+    add_carrier(tone_of_bin(110), 40, 55);
+    add_carrier(tone_of_bin(-100), 51, 65);
+    add_carrier(tone_of_bin(-110), 51, 65);
+    f = 50;
+    // Stamp 128 f + 255 (the tick cycle of frame f) frees ctx 5 for frame f,
+    // stamp 128 f + 256 frees ctx 3 only for frame f + 1
+    manual_ctx.push_back(5);
+    manual_count.push_back(128 * (frame_base + f) + 255);
+    manual_ctx.push_back(3);
+    manual_count.push_back(128 * (frame_base + f) + 256);
+    // Two releases in one frame, in reverse order of their contexts
+    manual_ctx.push_back(20);
+    manual_count.push_back(128 * (frame_base + 60));
+    manual_ctx.push_back(9);
+    manual_count.push_back(128 * (frame_base + 60) + 2);
+    wait_frame(f);
+    wait_frame(f + 1);
+    repeat (2) @(posedge clk);
+    expect_equal("stamp of ctx 5", release_stamps[5], 128 * (frame_base + f) + 255);
+    expect_equal("stamp of ctx 3", release_stamps[3], 128 * (frame_base + f) + 256);
+    finish_test(70);
+    expect_equal("tokens", taken.size(), 36);
+    foreach (taken[i]) begin
+      if (taken[i].tone == tone_of_bin(100)) begin
+        expect_equal("frame of the tone at bin 100", taken[i].frame, 50);
+        expect_equal("context at frame 50", taken[i].ctx, 5);
+      end
+      if (taken[i].tone == tone_of_bin(110)) begin
+        expect_equal("frame of the tone at bin 110", taken[i].frame, 51);
+        expect_equal("context at frame 51", taken[i].ctx, 3);
+      end
+      if (taken[i].tone == tone_of_bin(-110)) expect_equal("context of bin -110", taken[i].ctx, 9);
+      if (taken[i].tone == tone_of_bin(-100)) expect_equal("context of bin -100", taken[i].ctx, 20);
+    end
+  endtask
+
+  // A release in the same cycle as a marker goes to the next frame
+  task automatic test_release_with_marker();
+    longint marker_count;
+    start_test("release_with_marker");
+    add_carrier(tone_of_bin(10), 10, 30);
+    peak_gap_percent = 0;
+    wait_frame(25);
+    // Release ctx 0 in the cycle the marker of frame 27 is taken
+    while (!(peak_valid && peak_ready && peak.marker && peak.frame == 32'(frame_base + 27))) begin
+      @(negedge clk);
+      if (peak_valid && peak_ready && peak.marker && peak.frame == 32'(frame_base + 27)) begin
+        force release_valid = 1'b1;
+        force release_ctx = 5'd0;
+        marker_count = count;
+      end
+    end
+    @(posedge clk);
+    #1;
+    release release_valid;
+    release release_ctx;
+    release_valid = 1'b0;
+    repeat (40) @(posedge clk);
+    expect_equal("busy after marker 27", busy[0], 1);
+    wait_frame(28);
+    repeat (40) @(posedge clk);
+    expect_equal("busy after marker 28", busy[0], 0);
+    expect_equal("stamp", release_stamps[0], marker_count);
+    finish_test(35);
+  endtask
+
+  // Pending tones that vanish together are counted in one pulse
+  task automatic test_expiry();
+    start_test("expiry");
+    for (int i = 0; i < 5; i++) add_carrier(tone_of_bin(-20 + 8 * i), 10, 14);
+    // Seen every second frame: never older than two frames, so confirmed
+    add_carrier(tone_of_bin(60), 10, 30, 2);
+    // Seen every third frame: expires each time
+    add_carrier(tone_of_bin(70), 10, 30, 3);
+    // A tracked entry ages out without counting
+    add_carrier(tone_of_bin(80), 40, 52);
+    // Skipped frames age entries by the frame numbers of the markers
+    add_carrier(tone_of_bin(90), 60, 61);
+    for (int f = 62; f <= 63; f++) frame_skipped[f] = 1'b1;
+    finish_test(70);
+    expect_equal("pulses of five", expiry_pulses.find(x) with (x == 5).size(), 1);
+    expect_equal("expired", seen.expired, 5 + 7 + 1);
+    expect_equal("detections", seen.detections, 2);
+  endtask
+
+  // More new tones than entries
+  task automatic test_tone_full();
+    start_test("tone_full");
+    for (int i = 0; i < 52; i++) add_carrier(tone_of_bin(-104 + 4 * i), 10, 12);
+    finish_test(20);
+    expect_equal("tone full", seen.tone_full, 4 * 3);
+    expect_equal("expired", seen.expired, 48);
+  endtask
+
+  // Start sample near zero, with a large guard and in steady state
+  task automatic test_start_sample();
+    start_test("start_sample");
+    add_carrier(tone_of_bin(5), 2, 20);  // estimate below zero
+    add_carrier(tone_of_bin(15), 97, 115);  // estimate above the backlog limit
+    add_carrier(tone_of_bin(25), 130, 150);
+    wait_frame(120);
+    written.guard = 8191;  // backlog limit above the estimate
+    finish_test(155);
+    foreach (taken[i]) begin
+      case (taken[i].tone)
+        tone_of_bin(5): expect_equal("start near zero", taken[i].start, 0);
+        tone_of_bin(15): expect_equal("start from estimate", taken[i].start, 128 * 94 - 256);
+        tone_of_bin(25): expect_equal("start at limit", taken[i].start, 128 * 141 - 7424);
+        default: fail("unexpected tone");
+      endcase
+    end
+  endtask
+
+  // The 32-bit frame index of the markers wraps during the run
+  task automatic test_frame_wrap();
+    start_test("frame_wrap", (longint'(1) << 39) - 128 * 40);
+    auto_release = 1'b1;
+    for (int i = 0; i < 6; i++) add_carrier(tone_of_bin(-30 + 11 * i), 20 + 5 * i, 60 + 5 * i);
+    finish_test(100);
+    expect_equal("detections", seen.detections, 6);
+  endtask
+
+  // Random carriers, noise peaks, releases, setting changes and skipped frames
+  task automatic test_random(int frames);
+    start_test("random");
+    auto_release = 1'b1;
+    release_delay_min = 100;
+    release_delay_max = 60 * 128 * CyclesPerSample;
+    token_ready_percent = 40;
+    written.segment[1] = '{
+        enable: 1'b1,
+        low: -30000,
+        high: -10000,
+        mode: 0,
+        rate: 0,
+        payload: 300
+    };
+    written.segment[0] = '{
+        enable: 1'b1,
+        low: -12000,
+        high: 25000,
+        mode: 1,
+        rate: 1,
+        payload: 900
+    };
+    for (int n = 0; n < 90; n++) begin
+      int first;
+      int length;
+      int tone;
+      first  = $urandom_range(frames - 20, 5);
+      length = $urandom_range(40, 3);
+      tone   = $urandom_range(64000) - 32000;
+      // Each sighting of a carrier wanders within the radius, with a power of its own
+      for (int f = first; f <= first + length; f += $urandom_range(2, 1)) begin
+        add_peak(f, tone + $urandom_range(200) - 100, longint'($urandom) << $urandom_range(2));
+      end
+    end
+    // A storm of more bursts than contexts
+    for (int n = 0; n < 40; n++) begin
+      int first;
+      first = frames / 2 + $urandom_range(4);
+      add_carrier(tone_of_bin(-120 + 6 * n) + $urandom_range(100), first, first + 20);
+    end
+    for (int f = 5; f < frames; f++) begin
+      repeat ($urandom_range(3)) add_peak(f, $urandom_range(65535) - 32768, $urandom_range(5000));
+      if ($urandom_range(99) < 3) frame_skipped[f] = 1'b1;
+    end
+    for (int f = 20; f < frames; f += 20) begin
+      wait_frame(f);
+      written.radius = $urandom_range(700, 100);
+      written.guard = $urandom_range(8191);
+      written.alloc_enable = (f != 40) &&
+          (($urandom_range(9) != 0) || (f >= frames / 2 - 20 && f < frames / 2 + 20));
+      written.segment[2] = '{
+          enable: $urandom_range(1),
+          low: 25001,
+          high: 32767,
+          mode: $urandom_range(2),
+          rate: $urandom_range(1),
+          payload: $urandom_range(2048, 1)
+      };
+      written.sync_thr = $urandom;
+      written.loop_kp[1][1] = $urandom_range(65535);
+    end
+    finish_test(frames + 60);
+    if (seen.detections < 40 || seen.drops == 0 || seen.ignored == 0 || seen.out_of_band == 0) begin
+      fail("the run did not reach detections, drops, ignored and out-of-band peaks");
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    model = new();
+    peak_valid = 1'b0;
+    release_valid = 1'b0;
+    token_ready = 1'b0;
+
+    test_thirty_two_tones();
+    test_drop_thirty_third();
+    test_preamble_lines();
+    test_enable_mid_carrier();
+    test_out_of_band();
+    test_merge_rule();
+    test_strongest_sighting();
+    test_busy_line();
+    test_segment_commit();
+    test_late_peaks();
+    test_release_rule();
+    test_release_with_marker();
+    test_expiry();
+    test_tone_full();
+    test_start_sample();
+    test_frame_wrap();
+    test_random(400);
+
+    if (errors != 0) begin
+      $fatal(1, "tb_cbd_allocator: %0d errors in %0d checks", errors, checks);
+    end
+    $display("tb_cbd_allocator: PASS, %0d checks in %0d cycles", checks, cycle);
+    $finish;
+  end
+
+endmodule

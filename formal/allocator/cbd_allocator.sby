@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 42
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL cbd_pkg.sv cbd_allocator.sv cbd_allocator_formal.sv --top cbd_allocator_formal
+prep -top cbd_allocator_formal
+
+[files]
+rtl/cbd_pkg.sv
+rtl/cbd_allocator.sv
+formal/allocator/cbd_allocator_formal.sv

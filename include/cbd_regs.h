@@ -1,0 +1,192 @@
+#ifndef CBD_REGS_H
+#define CBD_REGS_H
+
+/* Every field has a _SHIFT and a _MASK; the mask is given in register position. */
+
+/* ADDRESSES */
+
+#define CBD_ID_ADDR            0x000u
+#define CBD_BUILD_ADDR         0x004u
+#define CBD_CTRL_ADDR          0x008u
+#define CBD_STATUS_ADDR        0x00Cu
+#define CBD_IRQ_STATUS_ADDR    0x010u
+#define CBD_IRQ_MASK_ADDR      0x014u
+#define CBD_BUSY_ADDR          0x018u
+#define CBD_LIVE_ADDR          0x01Cu
+#define CBD_SCAN_CFG_ADDR      0x020u
+#define CBD_SCAN_FREEZE_ADDR   0x024u
+#define CBD_MERGE_ADDR         0x028u
+#define CBD_GUARD_ADDR         0x02Cu
+#define CBD_UW_ADDR            0x030u
+#define CBD_PILOT_ADDR         0x034u
+#define CBD_SYNC_THR_ADDR      0x038u
+#define CBD_UW_LIMIT_ADDR      0x03Cu
+#define CBD_CAR_ACQ_4800_ADDR  0x040u
+#define CBD_CAR_TRK_4800_ADDR  0x044u
+#define CBD_TIM_4800_ADDR      0x048u
+#define CBD_CAR_ACQ_2400_ADDR  0x04Cu
+#define CBD_CAR_TRK_2400_ADDR  0x050u
+#define CBD_TIM_2400_ADDR      0x054u
+#define CBD_SEG_LOW_ADDR(n)    (0x080u + 16u * (unsigned)(n))
+#define CBD_SEG_HIGH_ADDR(n)   (0x084u + 16u * (unsigned)(n))
+#define CBD_SEG_CFG_ADDR(n)    (0x088u + 16u * (unsigned)(n))
+#define CBD_SEG_COMMIT_ADDR    0x0C0u
+#define CBD_CNT_CLEAR_ADDR     0x0FCu
+#define CBD_CNT_PEAKS_ADDR     0x100u
+#define CBD_CNT_DETECT_ADDR    0x104u
+#define CBD_CNT_MERGE_ADDR     0x108u
+#define CBD_CNT_OOB_ADDR       0x10Cu
+#define CBD_CNT_DROP_ADDR      0x110u
+#define CBD_CNT_REC_OK_ADDR    0x114u
+#define CBD_CNT_REC_LOST_ADDR  0x118u
+#define CBD_CNT_REC_NOUW_ADDR  0x11Cu
+#define CBD_CNT_REC_OVR_ADDR   0x120u
+#define CBD_CNT_SLIP_ADDR      0x124u
+#define CBD_CNT_IGNORED_ADDR   0x128u
+#define CBD_CNT_EXPIRED_ADDR   0x12Cu
+#define CBD_CNT_TONE_FULL_ADDR 0x130u
+#define CBD_CNT_SCAN_LATE_ADDR 0x134u
+#define CBD_CNT_FRAMES_ADDR    0x138u
+#define CBD_WORST_CATCHUP_ADDR 0x13Cu
+
+#define CBD_SEG_COUNT 4u
+
+/* RESET VALUES */
+
+#define CBD_ID_RESET            0xCBD00100u
+#define CBD_CTRL_RESET          0x00000000u
+#define CBD_STATUS_RESET        0x00000001u
+#define CBD_IRQ_STATUS_RESET    0x00000000u
+#define CBD_IRQ_MASK_RESET      0x00000000u
+#define CBD_BUSY_RESET          0x00000000u
+#define CBD_LIVE_RESET          0x00000000u
+#define CBD_SCAN_CFG_RESET      0x10043050u
+#define CBD_SCAN_FREEZE_RESET   0x00000030u
+#define CBD_MERGE_RESET         0x00000180u
+#define CBD_GUARD_RESET         0x00000100u
+#define CBD_UW_RESET            0x1ACFFC1Du
+#define CBD_PILOT_RESET         0x0000396Cu
+#define CBD_SYNC_THR_RESET      0x00183050u
+#define CBD_UW_LIMIT_RESET      0x00000120u
+#define CBD_CAR_ACQ_4800_RESET  0x02010322u
+#define CBD_CAR_TRK_4800_RESET  0x003B0112u
+#define CBD_TIM_4800_RESET      0x03DA0302u
+#define CBD_CAR_ACQ_2400_RESET  0x02010322u
+#define CBD_CAR_TRK_2400_RESET  0x00E7021Eu
+#define CBD_TIM_2400_RESET      0x03DA0302u
+#define CBD_SEG_LOW_RESET       0x00000000u
+#define CBD_SEG_HIGH_RESET      0x00000000u
+#define CBD_SEG_CFG_RESET       0x08000000u
+#define CBD_CNT_RESET           0x00000000u
+#define CBD_WORST_CATCHUP_RESET 0x00000000u
+
+/* BUILD */
+
+#define CBD_BUILD_QPSK_SHIFT     0u
+#define CBD_BUILD_QPSK_MASK      0x00000001u
+#define CBD_BUILD_ESN0_SHIFT     1u
+#define CBD_BUILD_ESN0_MASK      0x00000002u
+#define CBD_BUILD_CONTEXTS_SHIFT 8u
+#define CBD_BUILD_CONTEXTS_MASK  0x0000FF00u
+#define CBD_BUILD_RING_SHIFT     16u
+#define CBD_BUILD_RING_MASK      0xFFFF0000u /* ring depth / 256 */
+
+/* CTRL */
+
+#define CBD_CTRL_SCAN_EN_SHIFT  0u
+#define CBD_CTRL_SCAN_EN_MASK   0x00000001u
+#define CBD_CTRL_ALLOC_EN_SHIFT 1u
+#define CBD_CTRL_ALLOC_EN_MASK  0x00000002u
+
+/* STATUS */
+
+#define CBD_STATUS_IDLE_SHIFT           0u
+#define CBD_STATUS_IDLE_MASK            0x00000001u
+#define CBD_STATUS_RECORD_PENDING_SHIFT 1u
+#define CBD_STATUS_RECORD_PENDING_MASK  0x00000002u
+#define CBD_STATUS_LEARNING_SHIFT       2u /* scanner enabled and learning */
+#define CBD_STATUS_LEARNING_MASK        0x00000004u
+
+/* IRQ_STATUS AND IRQ_MASK */
+
+#define CBD_IRQ_DROP_SHIFT     0u
+#define CBD_IRQ_DROP_MASK      0x00000001u
+#define CBD_IRQ_OVERRUN_SHIFT  1u
+#define CBD_IRQ_OVERRUN_MASK   0x00000002u
+#define CBD_IRQ_RECORD_SHIFT   2u
+#define CBD_IRQ_RECORD_MASK    0x00000004u
+#define CBD_IRQ_LATE_SHIFT     3u
+#define CBD_IRQ_LATE_MASK      0x00000008u
+
+/* SCAN_CFG */
+
+#define CBD_SCAN_CFG_ALPHA_SHIFT       0u
+#define CBD_SCAN_CFG_ALPHA_MASK        0x000000FFu /* unsigned Q4.4 */
+#define CBD_SCAN_CFG_BETA_SHIFT        8u
+#define CBD_SCAN_CFG_BETA_MASK         0x0000FF00u /* unsigned Q4.4 */
+#define CBD_SCAN_CFG_FLOOR_SHIFT_SHIFT 16u
+#define CBD_SCAN_CFG_FLOOR_SHIFT_MASK  0x000F0000u
+#define CBD_SCAN_CFG_LEARN_SHIFT       24u
+#define CBD_SCAN_CFG_LEARN_MASK        0xFF000000u
+
+/* SCAN_FREEZE, MERGE, GUARD, PILOT, UW_LIMIT */
+
+#define CBD_SCAN_FREEZE_FRAMES_SHIFT 0u
+#define CBD_SCAN_FREEZE_FRAMES_MASK  0x000000FFu
+#define CBD_MERGE_RADIUS_SHIFT       0u
+#define CBD_MERGE_RADIUS_MASK        0x000003FFu /* 1/256 bin */
+#define CBD_GUARD_SAMPLES_SHIFT      0u
+#define CBD_GUARD_SAMPLES_MASK       0x00001FFFu
+#define CBD_PILOT_PATTERN_SHIFT      0u
+#define CBD_PILOT_PATTERN_MASK       0x0000FFFFu /* bit 15 sent first */
+#define CBD_UW_LIMIT_SYMBOLS_SHIFT   0u
+#define CBD_UW_LIMIT_SYMBOLS_MASK    0x00000FFFu
+
+/* SYNC_THR */
+
+#define CBD_SYNC_THR_UW_SHIFT    0u
+#define CBD_SYNC_THR_UW_MASK     0x000000FFu
+#define CBD_SYNC_THR_PILOT_SHIFT 8u
+#define CBD_SYNC_THR_PILOT_MASK  0x0000FF00u
+#define CBD_SYNC_THR_LOSS_SHIFT  16u
+#define CBD_SYNC_THR_LOSS_MASK   0x00FF0000u
+
+/* LOOP GAINS, ALL SIX LOOP REGISTERS */
+
+#define CBD_LOOP_KP_SHIFT 0u
+#define CBD_LOOP_KP_MASK  0x0000FFFFu
+#define CBD_LOOP_KI_SHIFT 16u
+#define CBD_LOOP_KI_MASK  0xFFFF0000u
+
+/* SEG_LOW AND SEG_HIGH */
+
+/* Bits 31:16 must repeat bit 15 */
+#define CBD_SEG_EDGE_SHIFT 0u
+#define CBD_SEG_EDGE_MASK  0x0000FFFFu /* two's complement, 1/256 bin */
+
+/* SEG_CFG */
+
+#define CBD_SEG_CFG_ENABLE_SHIFT  0u
+#define CBD_SEG_CFG_ENABLE_MASK   0x00000001u
+#define CBD_SEG_CFG_MODE_SHIFT    1u
+#define CBD_SEG_CFG_MODE_MASK     0x00000006u
+#define CBD_SEG_CFG_RATE_SHIFT    3u
+#define CBD_SEG_CFG_RATE_MASK     0x00000008u
+#define CBD_SEG_CFG_PAYLOAD_SHIFT 16u
+#define CBD_SEG_CFG_PAYLOAD_MASK  0x0FFF0000u /* 1 to 2048 */
+
+#define CBD_MODE_BPSK  0u
+#define CBD_MODE_QPSK  1u
+#define CBD_MODE_OQPSK 2u
+#define CBD_RATE_2400  0u
+#define CBD_RATE_4800  1u
+#define CBD_PAYLOAD_MAX 2048u
+
+/* SEG_COMMIT AND CNT_CLEAR */
+
+#define CBD_SEG_COMMIT_GO_SHIFT 0u
+#define CBD_SEG_COMMIT_GO_MASK  0x00000001u
+#define CBD_CNT_CLEAR_GO_SHIFT  0u
+#define CBD_CNT_CLEAR_GO_MASK   0x00000001u
+
+#endif

@@ -1,0 +1,702 @@
+// Tone table, confirmation and context ownership for the carriers found by the band scanner.
+
+module cbd_allocator #(
+    parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
+    parameter type peak_t = cbd_pkg::peak_t,
+    parameter type token_t = cbd_pkg::token_t,
+    parameter type segment_t = cbd_pkg::segment_t,
+    parameter type burst_cfg_t = cbd_pkg::burst_cfg_t,
+    parameter type events_t = cbd_pkg::front_events_t,
+    localparam int unsigned NumContexts = Cfg.num_contexts,
+    localparam int unsigned NumEntries = Cfg.num_contexts + Cfg.num_untracked,
+    localparam int unsigned ExpiredW = $clog2(NumEntries + 1),
+    localparam int unsigned RadiusW = 10,
+    localparam int unsigned GuardW = 13
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni, // also disables the assertions
+    // verilator lint_on SYNCASYNCNET
+
+    input logic [cbd_pkg::CountW-1:0] write_count_i,  // samples written before this cycle
+
+    // PEAKS AND FRAME MARKERS
+    input  logic  peak_valid_i,
+    output logic  peak_ready_o,
+    input  peak_t peak_i,
+
+    // RELEASES FROM THE RECORD UNIT
+    input logic                     release_valid_i,
+    input logic [cbd_pkg::CtxW-1:0] release_ctx_i,
+
+    // SETTINGS OF THE LATEST FRAME TICK
+    input logic                              alloc_enable_i,
+    input logic       [         RadiusW-1:0] merge_radius_i,
+    input logic       [          GuardW-1:0] guard_i,
+    input segment_t   [Cfg.num_segments-1:0] segments_i,
+    input burst_cfg_t [                 1:0] burst_cfg_i,     // indexed by rate
+
+    // INIT TOKENS TO THE SCHEDULER
+    output logic   token_valid_o,
+    input  logic   token_ready_i,
+    output token_t token_o,
+
+    output logic    [NumContexts-1:0] busy_o,
+    output events_t                   events_o,
+    output logic    [   ExpiredW-1:0] expired_count_o,
+    output logic                      quiescent_o
+);
+
+  localparam int unsigned NumSegments = Cfg.num_segments;
+  localparam int unsigned CtxW = cbd_pkg::CtxW;
+  localparam int unsigned ToneW = cbd_pkg::ToneW;
+  localparam int unsigned PowerW = cbd_pkg::PowerW;
+  localparam int unsigned FrameW = cbd_pkg::FrameW;
+  localparam int unsigned CountW = cbd_pkg::CountW;
+  localparam int unsigned FrameShift = 7;  // 128 samples per frame
+  localparam int unsigned FullFrameW = CountW - FrameShift;
+  localparam int unsigned EntryW = (NumEntries > 1) ? $clog2(NumEntries) : 1;
+  localparam int unsigned SegmentW = 2;
+  localparam int unsigned FifoW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
+  localparam int unsigned LastW = 2;
+  localparam int unsigned AgeW = 5;
+  localparam int unsigned StepW = 6;
+  localparam logic [AgeW-1:0] AgeMax = '1;
+  localparam logic [AgeW-1:0] ConfirmFrames4800 = 5'd11;
+  localparam logic [AgeW-1:0] ConfirmFrames2400 = 5'd16;
+  localparam int unsigned LastMax = 2;
+  localparam int unsigned EstimateOffset = 384;  // three frames
+  localparam int unsigned BacklogLimit = 7424;
+
+  // TYPES
+
+  typedef enum logic [2:0] {
+    EntryFree    = 3'd0,
+    EntryPending = 3'd1,
+    EntryTracked = 3'd2,
+    EntryDropped = 3'd3,
+    EntryIgnored = 3'd4
+  } entry_state_e;
+
+  typedef struct packed {
+    entry_state_e            state;
+    logic signed [ToneW-1:0] tone;
+    logic [PowerW-1:0]       power;  // S of the strongest sighting while pending
+    logic [LastW-1:0]        last;   // frames since the last sighting
+    logic [AgeW-1:0]         age;    // frames since the first sighting, saturating
+    logic [GuardW-1:0]       guard;  // guard setting of the first sighting
+    cbd_pkg::rate_e          rate;
+    logic [CtxW-1:0]         ctx;
+  } entry_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]   ctx;
+    logic [FrameW-1:0] frame;  // first frame whose peaks follow the release
+  } release_t;
+
+  typedef enum logic [2:0] {
+    StIdle    = 3'd0,
+    StLookup  = 3'd1,
+    StApply   = 3'd2,
+    StRelease = 3'd3,
+    StAge     = 3'd4
+  } state_e;
+
+  // STATE
+
+  state_e                        state_q;
+  state_e                        state_d;
+  logic                          peak_marker;
+  logic        [     FrameW-1:0] peak_frame_q;
+  logic signed [      ToneW-1:0] peak_tone_q;
+  logic        [     PowerW-1:0] peak_power_q;
+  entry_t      [ NumEntries-1:0] tones_q;
+  entry_t      [ NumEntries-1:0] tones_d;
+  logic        [NumContexts-1:0] busy_q;
+  logic        [NumContexts-1:0] busy_d;
+
+  release_t    [NumContexts-1:0] releases_q;
+  logic        [      FifoW-1:0] release_head_q;
+  logic        [      FifoW-1:0] release_tail_q;
+  logic        [        FifoW:0] release_count_q;
+  logic                          release_push;
+  logic                          release_pop;
+
+  logic                          alloc_enable_q;
+  logic        [    RadiusW-1:0] radius_q;
+  logic        [     GuardW-1:0] guard_q;
+  segment_t    [NumSegments-1:0] segments_q;
+  burst_cfg_t  [            1:0] burst_cfg_q;
+
+  logic        [     FrameW-1:0] frame_q;  // frame of the latest marker
+  logic signed [       CountW:0] estimate_base_q;  // 128 f - 384
+  logic signed [       CountW:0] start_floor_q;  // 128 f - 7424
+
+  logic                          token_valid_q;
+  token_t                        token_q;
+  token_t                        token_d;
+  logic                          token_load;
+
+  events_t                       events_q;
+  events_t                       events_d;
+  logic        [   ExpiredW-1:0] expired_q;
+  logic        [   ExpiredW-1:0] expired_d;
+
+  // LOOKUP RESULTS OF THE HELD PEAK
+
+  logic                          band_hit_q;
+  logic        [   SegmentW-1:0] band_index_q;
+  logic                          match_hit_q;
+  logic        [     EntryW-1:0] match_index_q;
+  logic                          free_hit_q;
+  logic        [     EntryW-1:0] free_index_q;
+
+  // SEGMENT LOOKUP
+
+  function automatic logic [NumSegments-1:0] segment_hits(logic signed [ToneW-1:0] tone,
+                                                          segment_t [NumSegments-1:0] segments);
+    logic [NumSegments-1:0] hits;
+    for (int s = 0; s < NumSegments; s++) begin
+      hits[s] = segments[s].enable && (tone >= segments[s].low) && (tone <= segments[s].high);
+    end
+    return hits;
+  endfunction
+
+  logic [NumSegments-1:0] band_hits;
+  logic                   band_hit;
+  logic [   SegmentW-1:0] band_index;
+
+  assign band_hits = segment_hits(peak_tone_q, segments_q);
+
+  always_comb begin
+    band_hit   = 1'b0;
+    band_index = '0;
+    for (int s = NumSegments - 1; s >= 0; s--) begin
+      if (band_hits[s]) begin
+        band_hit   = 1'b1;
+        band_index = SegmentW'(s);
+      end
+    end
+  end
+
+  // MERGE COMPARE AND FREE ENTRY
+
+  logic [NumEntries-1:0] match;
+  logic                  match_hit;
+  logic [    EntryW-1:0] match_index;
+  logic                  free_hit;
+  logic [    EntryW-1:0] free_index;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      logic signed [ToneW:0] difference;
+      logic [ToneW:0] distance;
+      difference = (ToneW + 1)'(peak_tone_q) - (ToneW + 1)'(tones_q[e].tone);
+      distance   = difference[ToneW] ? -difference : difference;
+      match[e]   = (tones_q[e].state != EntryFree) && (distance <= (ToneW + 1)'(radius_q));
+    end
+  end
+
+  always_comb begin
+    match_hit   = 1'b0;
+    match_index = '0;
+    free_hit    = 1'b0;
+    free_index  = '0;
+    for (int e = NumEntries - 1; e >= 0; e--) begin
+      if (match[e]) begin
+        match_hit   = 1'b1;
+        match_index = EntryW'(e);
+      end
+      if (tones_q[e].state == EntryFree) begin
+        free_hit   = 1'b1;
+        free_index = EntryW'(e);
+      end
+    end
+  end
+
+  // CONFIRMATION
+
+  entry_state_e                           matched_state;
+  logic signed    [            ToneW-1:0] matched_tone;
+  logic           [             AgeW-1:0] matched_age;
+  logic           [           GuardW-1:0] matched_guard;
+  logic           [           PowerW-1:0] matched_power;
+  logic                                   stronger;
+  logic signed    [            ToneW-1:0] confirm_tone;
+  cbd_pkg::rate_e                         matched_rate;
+  logic           [             AgeW-1:0] confirm_frames;
+  logic                                   confirm;
+  logic           [      NumSegments-1:0] confirm_hits;
+  logic                                   confirm_band_hit;
+  logic           [         SegmentW-1:0] confirm_band;
+  cbd_pkg::mode_e                         confirm_mode;
+  cbd_pkg::rate_e                         confirm_rate;
+  logic           [cbd_pkg::PayloadW-1:0] confirm_payload;
+  logic                                   context_free;
+  logic           [             CtxW-1:0] context_index;
+
+  // The table has no power-of-two size, so the entry is selected by a compare per entry
+  always_comb begin
+    matched_state = EntryFree;
+    matched_tone  = '0;
+    matched_age   = '0;
+    matched_guard = '0;
+    matched_rate  = cbd_pkg::Rate2400;
+    matched_power = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      if (match_index_q == EntryW'(e)) begin
+        matched_state = tones_q[e].state;
+        matched_tone  = tones_q[e].tone;
+        matched_age   = tones_q[e].age;
+        matched_guard = tones_q[e].guard;
+        matched_rate  = tones_q[e].rate;
+        matched_power = tones_q[e].power;
+      end
+    end
+  end
+
+  // A stronger sighting while pending moves the tone before the confirmation looks at it
+  assign stronger = (matched_state == EntryPending) && (peak_power_q > matched_power);
+  assign confirm_tone = stronger ? peak_tone_q : matched_tone;
+  assign confirm_frames = (matched_rate == cbd_pkg::Rate4800) ? ConfirmFrames4800 :
+      ConfirmFrames2400;
+  assign confirm = match_hit_q && (matched_state == EntryPending) && (matched_age >= confirm_frames);
+  assign confirm_hits = segment_hits(confirm_tone, segments_q);
+
+  always_comb begin
+    confirm_band_hit = 1'b0;
+    confirm_band     = '0;
+    for (int s = NumSegments - 1; s >= 0; s--) begin
+      if (confirm_hits[s]) begin
+        confirm_band_hit = 1'b1;
+        confirm_band     = SegmentW'(s);
+      end
+    end
+  end
+
+  assign confirm_mode = segments_q[confirm_band].mode;
+  assign confirm_rate = segments_q[confirm_band].rate;
+  assign confirm_payload = segments_q[confirm_band].payload_len;
+
+  always_comb begin
+    context_free  = 1'b0;
+    context_index = '0;
+    for (int c = NumContexts - 1; c >= 0; c--) begin
+      if (!busy_q[c]) begin
+        context_free  = 1'b1;
+        context_index = CtxW'(c);
+      end
+    end
+  end
+
+  // START SAMPLE
+
+  logic signed [CountW:0] estimate;
+  logic signed [CountW:0] start;
+
+  always_comb begin
+    estimate = estimate_base_q - (CountW + 1)'({matched_age, 7'd0}) - (CountW + 1)'(matched_guard);
+    start = (estimate > start_floor_q) ? estimate : start_floor_q;
+    if (start < 0) begin
+      start = '0;
+    end
+  end
+
+  always_comb begin
+    token_d                 = token_q;
+    token_d.kind            = cbd_pkg::TokInit;
+    token_d.ctx             = context_index;
+    token_d.start           = start[CountW-1:0];
+    token_d.freq            = {confirm_tone, 16'd0};
+    token_d.void_job        = 1'b0;
+    token_d.cfg             = burst_cfg_q[confirm_rate];
+    token_d.cfg.mode        = confirm_mode;
+    token_d.cfg.rate        = confirm_rate;
+    token_d.cfg.segment     = confirm_band;
+    token_d.cfg.payload_len = confirm_payload;
+  end
+
+  // FRAME MARKER
+
+  // The marker carries 32 bits of frame index. The upper bits come from the write count, which
+  // is at least two frames ahead of any marker the scanner sends.
+  logic        [FullFrameW-1:0] count_frame;
+  logic        [    FrameW-1:0] marker_lag;
+  logic        [FullFrameW-1:0] marker_frame;
+  logic        [    FrameW-1:0] frame_step;
+  logic        [     StepW-1:0] step;
+  release_t                     release_head;
+  logic signed [    FrameW-1:0] release_slack;
+  logic                         release_due;
+
+  assign count_frame = write_count_i[CountW-1:FrameShift];
+  assign marker_lag = count_frame[FrameW-1:0] - peak_frame_q;
+  assign marker_frame = count_frame - FullFrameW'(marker_lag);
+  assign frame_step = peak_frame_q - frame_q;
+  assign step = (frame_step > FrameW'(AgeMax)) ? StepW'(AgeMax) : StepW'(frame_step);
+
+  assign release_head = releases_q[release_head_q];
+  assign release_slack = peak_frame_q - release_head.frame;
+  assign release_due = (release_count_q != '0) && (release_slack >= 0);
+
+  // AGING
+
+  entry_t [NumEntries-1:0] aged;
+  logic   [  ExpiredW-1:0] expired;
+
+  always_comb begin
+    aged    = tones_q;
+    expired = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      logic [StepW-1:0] since_last;
+      logic [StepW-1:0] since_first;
+      since_last  = StepW'(tones_q[e].last) + step;
+      since_first = StepW'(tones_q[e].age) + step;
+      if (tones_q[e].state != EntryFree) begin
+        if (since_last > StepW'(LastMax)) begin
+          aged[e].state = EntryFree;
+          if (tones_q[e].state == EntryPending) begin
+            expired = expired + 1'b1;
+          end
+        end else begin
+          aged[e].last = LastW'(since_last);
+          aged[e].age  = (since_first > StepW'(AgeMax)) ? AgeMax : AgeW'(since_first);
+        end
+      end
+    end
+  end
+
+  // NEXT STATE
+
+  always_comb begin
+    state_d     = state_q;
+    tones_d     = tones_q;
+    busy_d      = busy_q;
+    events_d    = '0;
+    expired_d   = '0;
+    token_load  = 1'b0;
+    release_pop = 1'b0;
+
+    case (state_q)
+      StIdle: begin
+        if (peak_valid_i) begin
+          state_d = peak_marker ? StRelease : StLookup;
+        end
+      end
+
+      // The table is written at the end of every apply, so a peak is compared only once the
+      // token slot is free and the previous peak's update has landed.
+      StLookup: begin
+        if (!token_valid_q || token_ready_i) begin
+          state_d = StApply;
+        end
+      end
+
+      StApply: begin
+        events_d.peak = 1'b1;
+        if (!band_hit_q) begin
+          events_d.out_of_band = 1'b1;
+        end else if (match_hit_q) begin
+          events_d.merge = 1'b1;
+          tones_d[match_index_q].last = '0;
+          if (stronger) begin
+            tones_d[match_index_q].tone  = peak_tone_q;
+            tones_d[match_index_q].power = peak_power_q;
+          end
+          if (confirm) begin
+            if (!alloc_enable_q || !confirm_band_hit) begin
+              tones_d[match_index_q].state = EntryIgnored;
+              events_d.ignored = 1'b1;
+            end else begin
+              events_d.detection = 1'b1;
+              if (context_free) begin
+                tones_d[match_index_q].state = EntryTracked;
+                tones_d[match_index_q].ctx = context_index;
+                busy_d[context_index] = 1'b1;
+                token_load = 1'b1;
+              end else begin
+                tones_d[match_index_q].state = EntryDropped;
+                events_d.drop = 1'b1;
+              end
+            end
+          end
+        end else if (free_hit_q) begin
+          tones_d[free_index_q].state = alloc_enable_q ? EntryPending : EntryIgnored;
+          tones_d[free_index_q].tone = peak_tone_q;
+          tones_d[free_index_q].power = peak_power_q;
+          tones_d[free_index_q].last = '0;
+          tones_d[free_index_q].age = '0;
+          tones_d[free_index_q].guard = guard_q;
+          tones_d[free_index_q].rate = segments_q[band_index_q].rate;
+          tones_d[free_index_q].ctx = '0;
+          events_d.ignored = !alloc_enable_q;
+        end else begin
+          events_d.tone_full = 1'b1;
+        end
+
+        if (peak_valid_i) begin
+          state_d = peak_marker ? StRelease : StLookup;
+        end else begin
+          state_d = StIdle;
+        end
+      end
+
+      // Releases leave in the order they came, one a cycle. An entry still tracking the
+      // released context keeps its tone as DROPPED until it ages out.
+      StRelease: begin
+        if (release_due) begin
+          release_pop = 1'b1;
+          busy_d[release_head.ctx] = 1'b0;
+          for (int e = 0; e < NumEntries; e++) begin
+            if (tones_q[e].state == EntryTracked && tones_q[e].ctx == release_head.ctx) begin
+              tones_d[e].state = EntryDropped;
+            end
+          end
+        end else begin
+          state_d = StAge;
+        end
+      end
+
+      StAge: begin
+        tones_d = aged;
+        expired_d = expired;
+        events_d.expired = (expired != '0);
+        state_d = StIdle;
+      end
+
+      default: state_d = StIdle;
+    endcase
+  end
+
+  assign peak_ready_o = (state_q == StIdle) || (state_q == StApply);
+  assign peak_marker  = peak_i.marker;
+  assign release_push = release_valid_i;
+
+  // REGISTERS
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      peak_frame_q <= '0;
+      peak_tone_q <= '0;
+      peak_power_q <= '0;
+      tones_q <= '0;
+      busy_q <= '0;
+    end else begin
+      state_q <= state_d;
+      if (peak_valid_i && peak_ready_o) begin
+        peak_frame_q <= peak_i.frame;
+        peak_tone_q  <= peak_i.tone;
+        peak_power_q <= peak_i.power;
+      end
+      tones_q <= tones_d;
+      busy_q  <= busy_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      band_hit_q    <= 1'b0;
+      band_index_q  <= '0;
+      match_hit_q   <= 1'b0;
+      match_index_q <= '0;
+      free_hit_q    <= 1'b0;
+      free_index_q  <= '0;
+    end else if (state_q == StLookup) begin
+      band_hit_q    <= band_hit;
+      band_index_q  <= band_index;
+      match_hit_q   <= match_hit;
+      match_index_q <= match_index;
+      free_hit_q    <= free_hit;
+      free_index_q  <= free_index;
+    end
+  end
+
+  // Settings and frame figures of the marker
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_enable_q  <= 1'b0;
+      radius_q        <= '0;
+      guard_q         <= '0;
+      segments_q      <= '0;
+      burst_cfg_q     <= '0;
+      frame_q         <= '0;
+      estimate_base_q <= '0;
+      start_floor_q   <= '0;
+    end else if (state_q == StAge) begin
+      alloc_enable_q  <= alloc_enable_i;
+      radius_q        <= merge_radius_i;
+      guard_q         <= guard_i;
+      segments_q      <= segments_i;
+      burst_cfg_q     <= burst_cfg_i;
+      frame_q         <= peak_frame_q;
+      estimate_base_q <= (CountW + 1)'({marker_frame, 7'd0}) - (CountW + 1)'(EstimateOffset);
+      start_floor_q   <= (CountW + 1)'({marker_frame, 7'd0}) - (CountW + 1)'(BacklogLimit);
+    end
+  end
+
+  // Release queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      releases_q      <= '0;
+      release_head_q  <= '0;
+      release_tail_q  <= '0;
+      release_count_q <= '0;
+    end else begin
+      if (release_push) begin
+        releases_q[release_tail_q].ctx <= release_ctx_i;
+        releases_q[release_tail_q].frame <= write_count_i[FrameShift+FrameW-1:FrameShift] - 1'b1;
+        release_tail_q <= (release_tail_q == FifoW'(NumContexts - 1)) ? '0 : release_tail_q + 1'b1;
+      end
+      if (release_pop) begin
+        release_head_q <= (release_head_q == FifoW'(NumContexts - 1)) ? '0 : release_head_q + 1'b1;
+      end
+      release_count_q <= release_count_q + (FifoW + 1)'(release_push) - (FifoW + 1)'(release_pop);
+    end
+  end
+
+  // Init token and event pulses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_valid_q <= 1'b0;
+      token_q       <= '0;
+      events_q      <= '0;
+      expired_q     <= '0;
+    end else begin
+      if (token_load) begin
+        token_valid_q <= 1'b1;
+        token_q       <= token_d;
+      end else if (token_ready_i) begin
+        token_valid_q <= 1'b0;
+      end
+      events_q  <= events_d;
+      expired_q <= expired_d;
+    end
+  end
+
+  assign token_valid_o   = token_valid_q;
+  assign token_o         = token_q;
+  assign busy_o          = busy_q;
+  assign events_o        = events_q;
+  assign expired_count_o = expired_q;
+  assign quiescent_o     = (state_q == StIdle) && !token_valid_q;
+
+  // The sample count within a frame is not used here
+  logic unused_inputs;
+  assign unused_inputs = ^write_count_i[FrameShift-1:0];
+
+  // ASSERTIONS
+
+`ifndef SYNTHESIS
+  logic [NumContexts-1:0] release_pending_q;
+  logic [           31:0] detect_count_q;
+  logic [           31:0] drop_count_q;
+  logic [           31:0] release_count_total_q;
+  logic                   tracked_clash;
+  logic                   tracked_idle;
+  logic [           31:0] busy_total;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_pending_q     <= '0;
+      detect_count_q        <= '0;
+      drop_count_q          <= '0;
+      release_count_total_q <= '0;
+    end else begin
+      if (release_pop) begin
+        release_pending_q[release_head.ctx] <= 1'b0;
+      end
+      if (release_push) begin
+        release_pending_q[release_ctx_i] <= 1'b1;
+      end
+      detect_count_q        <= detect_count_q + 32'(events_q.detection);
+      drop_count_q          <= drop_count_q + 32'(events_q.drop);
+      release_count_total_q <= release_count_total_q + 32'(release_pop);
+    end
+  end
+
+  assign busy_total = $countones(busy_q);
+
+  always_comb begin
+    tracked_clash = 1'b0;
+    tracked_idle  = 1'b0;
+    for (int a = 0; a < NumEntries; a++) begin
+      if (tones_q[a].state == EntryTracked) begin
+        if (32'(tones_q[a].ctx) >= NumContexts || !busy_q[tones_q[a].ctx]) begin
+          tracked_idle = 1'b1;
+        end
+        for (int b = a + 1; b < NumEntries; b++) begin
+          if (tones_q[b].state == EntryTracked && tones_q[b].ctx == tones_q[a].ctx) begin
+            tracked_clash = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+`ifndef FORMAL
+  token_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_valid_o && !token_ready_i |=> token_valid_o && $stable(
+      token_o
+  ))
+  else $error("cbd_allocator: init token dropped or changed before it was taken");
+
+  peak_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      peak_valid_i && !peak_ready_o |=> peak_valid_i && $stable(
+      peak_i
+  ))
+  else $error("cbd_allocator: peak withdrawn or changed before it was taken");
+
+  release_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i |-> 32'(release_ctx_i) < NumContexts)
+  else $error("cbd_allocator: release of context %0d outside the build", release_ctx_i);
+
+  release_busy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i |-> busy_q[release_ctx_i] && !release_pending_q[release_ctx_i])
+  else $error("cbd_allocator: release of context %0d, which is not busy", release_ctx_i);
+
+  release_after_init_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i |-> !(token_valid_q && token_q.ctx == release_ctx_i))
+  else $error("cbd_allocator: release of context %0d before its init token left", release_ctx_i);
+
+  release_overflow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_push && !release_pop |-> release_count_q < (FifoW + 1)'(NumContexts))
+  else $error("cbd_allocator: release queue overflow");
+
+  release_underflow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_pop |-> release_count_q != '0)
+  else $error("cbd_allocator: release queue underflow");
+
+  tracked_unique_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tracked_clash)
+  else $error("cbd_allocator: two tracked entries name one context");
+
+  tracked_busy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tracked_idle)
+  else $error("cbd_allocator: a tracked entry names a context that is not busy");
+
+  allocation_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_load |-> !busy_q[context_index])
+  else $error("cbd_allocator: context %0d allocated while busy", context_index);
+
+  detections_balance_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      detect_count_q + 32'(events_q.detection) ==
+      release_count_total_q + drop_count_q + 32'(events_q.drop) + busy_total)
+  else $error("cbd_allocator: detections differ from records + drops + busy");
+
+  peak_frame_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StLookup |-> peak_frame_q == frame_q)
+  else
+    $error("cbd_allocator: peak of frame %0d after the marker of frame %0d", peak_frame_q, frame_q);
+`endif
+`endif
+
+endmodule
