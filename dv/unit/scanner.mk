@@ -18,9 +18,8 @@ test-divider:
 	@mkdir -p $(BUILD)/scanner
 	$(SIM_RUN) -f $(DIVIDER_LIST) --top tb_cbd_divider | tee $(BUILD)/scanner/divider.log
 
-# Macro build: the RAM macro models and the clock-gate cell. It needs the standard-cell models
-# beside SIM_SRAM_MODELS, which do not yet list them, so the run stops at elaboration.
-KNOWN_ISSUES += test-scanner-macros
+# Macro build: the RAM macro models and the clock-gate cell
+TESTS += test-scanner-macros
 
 .PHONY: test-scanner-macros
 test-scanner-macros:

@@ -3,10 +3,7 @@ SCANNER_MODEL_CASES := tones noise adjacent carriers burst cw settings
 SCANNER_MODEL_C = dv/channel/cbd_channel.c $(addprefix $(MODEL_DIR)/,cbd_model.c cbd_model_scan.c cbd_model_alloc.c) $(MODEL_DEMOD_SRC)
 SCANNER_MODEL_ARGS = -f dv/unit/scanner_model/scanner_model.f $(SCANNER_MODEL_C) --top tb_cbd_scanner_model
 
-# The model runs the alpha test, near and the hot count in frames with L below 4, where the
-# specification holds them false and at 0. Every case therefore differs in alpha, near and H in
-# its first four frames, and in H for bins whose count carries on from there.
-KNOWN_ISSUES += test-scanner-model
+TESTS += test-scanner-model
 
 .PHONY: test-scanner-model $(addprefix test-scanner-model-,$(SCANNER_MODEL_CASES))
 
