@@ -191,8 +191,10 @@ module cbd_sample_ring #(
     $error("cbd_sample_ring: ring_depth must be a power of two of at least 256");
   end
 
+  // The sampled reset in the antecedent covers the release edge, where disable iff already sees
+  // the new reset value but tready is still sampled low.
   no_lost_sample_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axis_tvalid_i |-> s_axis_tready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && s_axis_tvalid_i |-> s_axis_tready_o)
   else $error("cbd_sample_ring: input sample not accepted");
 
   read_behind_count_a :

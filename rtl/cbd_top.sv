@@ -453,7 +453,7 @@ module cbd_top #(
       .irq_o           (irq_o),
       .pipeline_idle_i (pipe_idle),
       .record_pending_i(record_pending),
-      .scan_learning_i (scan_learning),
+      .scan_learning_i (scan_learning && scan_enable),
       .busy_i          (alloc_busy),
       .live_i          (sched_live),
       .front_events_i  (front_events),

@@ -345,6 +345,8 @@ int cbd_model_apb_read(int addr, int *pslverr) {
     case REG_LIVE: value = live_word(); break;
     default: value = CBD_WORD(&m.regs, a);
   }
+  /* segment edges read back sign-extended, so a value read can be written back */
+  if (a >= REG_SEG_LOW && a < REG_SEG_COMMIT && (a & 0xF) < 0x8 && (value & 0x8000)) value |= 0xFFFF0000u;
   return (int)value;
 }
 

@@ -484,7 +484,7 @@ static void test_registers(void) {
   ok &= reg_write(SEG_CFG, 0x08000005) == 0 && reg_read(SEG_CFG) == 0x08000005;
   ok &= reg_write(SEG_CFG + 48, 0xF0010000) == 0 && reg_read(SEG_CFG + 48) == 0x00010000;
   ok &= write_rejected(SEG_LOW, 0x00018000, 0xF) && write_rejected(SEG_HIGH + 32, 0xFFFF7FFF, 0xF);
-  ok &= reg_write(SEG_LOW, 0xFFFF8000) == 0 && reg_read(SEG_LOW) == 0x8000;
+  ok &= reg_write(SEG_LOW, 0xFFFF8000) == 0 && reg_read(SEG_LOW) == 0xFFFF8000;
   ok &= reg_write(SEG_HIGH, 0x00007FFF) == 0 && reg_read(SEG_HIGH) == 0x7FFF;
   check(ok, "registers: segment payload, mode and sign checks");
 
