@@ -45,3 +45,15 @@ curves-quick: $(CURVES_DRIVER)
 curves: $(CURVES_DRIVER)
 	$(CURVES_DRIVER) full > $(CURVES_OUT)/curves.txt
 	$(CURVES_PYTHON) dv/curves/theory.py --make-target curves $(CURVES_OUT)/curves.txt
+
+# False sync on noise only through the whole model: scanner, allocator and demodulation
+FALSE_SYNC := $(CURVES_OUT)/cbd_false_sync
+
+$(FALSE_SYNC): dv/curves/cbd_false_sync.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
+
+.PHONY: false-sync
+TESTS += false-sync
+false-sync: $(FALSE_SYNC)
+	$(FALSE_SYNC) 20000 | tee $(CURVES_OUT)/false-sync.txt
