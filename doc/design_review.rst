@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show. A second reading of the plan against the requirements found four more cases, listed from R11 on. Every case below was fixed in the specification before or during unit design, and each has the test or run that shows it. The last column says whether that test exists in the repository now.
+The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show (R1 to R10). A second reading of the plan against the requirements found four more (R11 to R14). Every case was fixed in the specification before or during unit design. Building and checking the units then showed further faults in the specification itself (D1 to D10), which were fixed the same way. Each row names the test or run that shows the case, and whether it is in the repository now.
 
-Cases
------
+Review of the plan
+------------------
 
 .. list-table::
    :header-rows: 1
@@ -20,88 +20,162 @@ Cases
      - With all 32 contexts busy, a 33rd burst shows its carrier for about 20 frames and its preamble lines for about 7 more. Every sighting is a new detection, so one burst counts about 35 drops. If a context frees in mid-carrier, the burst is allocated with a start estimate after its true start and ends as NO_UW. Re-enabling allocation mid-carrier does the same.
      - high
      - Tones live in a 48-entry table. A dropped tone stays in its entry as DROPPED while it is seen, and a tone seen while allocation is disabled stays IGNORED, so neither is allocated later. Since detections need confirmation, a dropped burst's preamble lines expire unconfirmed.
-     - ``test-allocator`` (33rd tone, enable mid-carrier), ``test-top-drop``
-     - see plan
+     - ``test-allocator`` (33rd tone, enable mid-carrier), ``model-test``, ``test-top-drop``
+     - yes
    * - R2
      - A strong burst is seen early, so its start estimate is about 50 symbols before its true start. Its preamble lines at f +- Rs/2 then appear after a merge window placed at the nominal preamble offset and take two extra contexts.
      - high
      - The line merge window is gone. A new tone is confirmed only when it is still seen C frames after its first sighting (11 at 4,800 baud, 16 at 2,400), longer than any preamble line can last.
      - ``test-allocator`` (lines never confirm), ``model-test`` (bursts at 6 and 20 dB give one detection each)
-     - see plan
+     - yes
    * - R3
      - At 5 cycles per sample with two backlogged contexts, a job issued just before the abort point waits behind another context's job, and every sample it fetches has been overwritten. Symbols built from them reach the record. A finished context held by output back-pressure for over 106 ms also raises a false overrun.
      - high
      - The front fetches a whole job before mixing and checks each sample against the write count minus 8,192. A lapped sample voids the job and the burst ends with OVERRUN after the previous job. Finishing contexts are not checked.
-     - ``test-scheduler`` (lapped fetch), ``test-top-backpressure``
-     - see plan
+     - ``test-scheduler`` (lapped fetch at an accelerated rate), ``test-front`` (void job). The back-pressure case past 106 ms has no test yet.
+     - in part
    * - R4
      - BPSK at 4,800 baud and 6 dB: a one-lag frequency estimate over the carrier is about 27 Hz rms, while a loop sized for the ramp pulls in about 25 Hz, so many bursts slip during the UW and end as NO_UW.
      - high
      - Luise and Reggiannini estimate with 16 lags over 32 symbols, within 2 times of the bound, and an acquisition loop bandwidth that pulls in 3 standard deviations of its error, switched to tracking at UW lock.
-     - ``curves`` (frequency error against the bound, acquisition at 6 dB)
-     - see plan
+     - ``curves-quick`` and ``curves`` (frequency error against the bound, UW lock at 6 dB)
+     - yes
    * - R5
      - With the derotator after the Farrow and TED, the midpoint sample kept the burst's random phase, the TED gain went as its cosine and the timing loop hung at T/2 for half of all bursts. For OQPSK the Q pick leaked the I transition at 45 degrees.
      - high
      - Both interpolants are derotated before the decisions, the TED and the Q pick, and the midpoint gets the half-symbol phase advance.
-     - ``test-back-model`` (phase swept 0 to 360 degrees, OQPSK at 45 degrees), ``curves``
-     - see plan
+     - ``test-back-model`` (phase 0 to 360 degrees, OQPSK at 45 degrees), ``curves``
+     - yes
    * - R6
      - 32 equal carriers 900 Hz apart. A CFAR term from reference bins sees the neighbouring main lobes and detects no interior carrier.
      - high
      - Threshold against the bin's own floor only, with a shape test against the shoulders.
-     - ``test-scanner``, ``model-test`` (32 carriers on and between bins)
-     - see plan
+     - ``test-scanner-model`` (32 carriers), ``model-test``
+     - yes
    * - R7
      - A CW interferer inside a segment is never learned by a floor that stays frozen near every peak, and it is detected again every 55 ms, each time holding a context until NO_UW.
      - medium
      - A floor stays frozen for at most ``SCAN_FREEZE`` frames (48, the longest tone of a real burst), then adapts.
-     - ``test-scanner-model`` (steady CW stops being reported)
-     - see plan
+     - ``test-scanner-model`` (steady CW stops being reported), ``test-scanner-freeze``
+     - yes
    * - R8
      - UW and pilot patterns, thresholds and the search limit were read live, so a write cut in-flight bursts. A detection between the words of a segment write got a mix of old and new.
      - medium
      - Every per-burst setting is copied into the context at allocation. Segment writes go to a shadow table and take effect on a commit. All settings of a frame are sampled at its tick.
-     - ``test-regs``, ``test-top-regwrite``
-     - see plan
+     - ``test-regs``, ``test-allocator`` (commit between detections), ``test-top-writes``
+     - yes
    * - R9
      - A pilot pattern of sixteen equal symbols makes each pilot block a pure tone, detected again as a new burst, seven times in a 2,048-symbol burst.
      - medium
      - The pilot register rejects patterns that are not balanced (eight ones, no run over three, no alternation over four). Payloads are assumed scrambled.
-     - ``test-regs`` (PSLVERR), ``test-top-long``
-     - see plan
+     - ``test-regs`` (PSLVERR), ``test-top-long-burst``
+     - yes
    * - R10
      - A 65-tap filter at 8 samples per symbol at 2,400 baud cost 130 M MAC/s, over the budget, and a recount of the back stage gave 1,150 to 1,250 cycles per job.
      - medium
-     - The 2,400-baud matched filter computes every second output, so the loops run at 4 samples per symbol for both rates, about 690 cycles per job.
-     - capacity test with measured catch-up, synthesis and timing
-     - no
+     - The 2,400-baud matched filter computes every second output, so the loops run at 4 samples per symbol for both rates. The back stage measures 650 and 616 cycles per loop job.
+     - ``test-back-4800``, ``test-back-2400`` (cycles per job), ``test-top-capacity``. Synthesis and timing were not run.
+     - in part
    * - R11
      - A burst B starting 1,400 samples after burst A, 2,400 Hz above it and 10 dB stronger, lies on A's preamble line while A's line window is open. The line merge rule swallows every sighting of B, so B gets no context, or one too late, and is not even counted as a drop.
      - high
      - No line merge rule. B is a new tone and is confirmed after C frames with the start estimate of its first sighting, which the ring still holds.
-     - ``test-allocator`` (tone on a busy context's line), ``model-test``
-     - see plan
+     - ``test-allocator`` (a burst on a busy context's line)
+     - yes
    * - R12
      - 32 equal carriers 3 bins apart lying midway between bins. Each carrier fills two bins equally, and the bin two away holds the same power from the next carrier, so both candidate bins fail a shoulder test against the bin two away, and 30 carriers get neither a record nor a drop.
      - high
      - A peak must be the largest within one bin only, and each shoulder is the lower of the two bins on that side.
-     - ``test-scanner``, ``model-test`` (carriers at half-bin offsets)
-     - see plan
+     - ``test-scanner-model`` (carriers on and between bins), ``model-test``
+     - yes
    * - R13
      - A dropped burst's alternating preamble shows lines at f +- Rs/2 that no rule covers, so one dropped burst counts three drops, or takes two freed contexts that end as NO_UW.
      - high
      - Lines last fewer frames than the confirmation needs, so they expire as pending tones and are neither detections nor drops.
      - ``test-allocator``, ``test-top-drop``
-     - see plan
+     - yes
    * - R14
      - A strong burst's payload fills about 20 bins whose four-frame sums fluctuate like noise. A bin passes both shoulder tests now and then, giving a false peak every five to ten frames that takes a context until NO_UW.
      - medium
-     - Confirmation: a tone must be seen again in the frames C after its first sighting.
-     - ``model-test`` (strong modulated burst gives one detection), ``test-scanner-model``
-     - see plan
+     - Confirmation: a tone must be seen again C frames after its first sighting.
+     - ``model-test`` (a strong modulated burst gives one detection), ``test-scanner-model`` (burst case)
+     - yes
+
+Faults found during design
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - D1
+     - With both parts alternating half a symbol apart, the OQPSK preamble is a single tone at Rs/2. Timing and carrier phase slide together, the loops settle up to half a symbol off and re-lock during the UW, and the UW correlation falls below the threshold.
+     - high
+     - Only I alternates in the OQPSK preamble.
+     - ``test-back-4800``, ``model-decode-oqpsk-timing``
+     - yes
+   * - D2
+     - OQPSK loops that settle half a symbol off give decisions paired across symbols, and the pairing reflects the constellation, which no rotation undoes.
+     - high
+     - The UW search tries a second alignment, pairing the Q of one beat with the negated I of the next.
+     - ``test-frame-sync``, ``test-back-oqpsk-half``, ``model-decode-oqpsk-half-symbol``
+     - yes
+   * - D3
+     - Summing every available product per lag weights short lags more, so the frequency estimate came out at 0.89 of the true offset.
+     - medium
+     - Every lag sums exactly 16 products.
+     - ``test-back-freq-truth``, ``curves``
+     - yes
+   * - D4
+     - The loop constants used omega_n T where the design equations take Bn T / (zeta + 1/(4 zeta)), so every loop ran at twice its stated bandwidth.
+     - medium
+     - Constants recomputed, and the variance figure corrected to Bn T / (Es/N0).
+     - ``curves`` (phase variance against the linear loop)
+     - yes
+   * - D5
+     - A timing loop of Bn T 0.02 stayed near the detector's unstable point when the timing started about half a symbol off, and such bursts ended as LOST.
+     - medium
+     - Timing loop widened to Bn T 0.06. BPSK at 2,400 baud still loses about one burst in 120 near the BER point (known issue).
+     - ``curves-quick``
+     - yes
+   * - D6
+     - The first sighting of a tone can come from a few carrier samples at the end of a frame and give a coarse word 1.5 bins off, beyond the data-aided estimator's range.
+     - medium
+     - While pending, the strongest sighting replaces the entry's tone.
+     - ``model-test-coarse``, ``test-allocator``
+     - yes
+   * - D7
+     - A quantizer with a zero level cost about 1 dB for QPSK.
+     - medium
+     - Mid-rise 4-bit soft values, -8 to +7.
+     - ``curves``
+     - yes
+   * - D8
+     - The register unit latches a frame's settings at the tick, and the scanner latched its inputs at the same tick, so the scanner worked with the previous frame's settings.
+     - medium
+     - The scanner's tick and count are delayed by one cycle at the top level.
+     - ``test-scanner-model`` (settings case), ``test-top-writes``
+     - yes
+   * - D9
+     - Frame sync sent a burst's finish a few cycles before it retired the burst's last token, so a short record could release the context with a token still in flight.
+     - medium
+     - The token is retired no later than the finish is passed on.
+     - ``test-frame-sync`` (assertion), ``test-scheduler``
+     - yes
+   * - D10
+     - For BPSK the symbols carried no Q, so the Es/N0 estimate missed half of the noise and read about 2 dB high.
+     - low
+     - BPSK symbols carry Q, used only by the Es/N0 estimate.
+     - ``test-back-model``, ``curves-quick`` (Es/N0 field error)
+     - yes
 
 Risk
 ----
 
-A first estimate put idle power at 18 to 27% of the 32-burst load, against the 20% limit. It is to be measured once the design synthesizes.
+A first estimate put idle power at 18 to 27% of the 32-burst load, against the 20% limit. It has not been measured yet, because the design has not been synthesized.
