@@ -1,0 +1,70 @@
+# TOP-LEVEL TESTBENCH
+
+TB_OUT := $(BUILD)/tb
+TB_TOP := tb_cbd_top
+TB_SOURCES := dv/tb/cbd_tb_pkg.sv dv/tb/cbd_axis_checker.sv dv/tb/tb_cbd_top.sv
+TB_INCLUDES := +incdir+dv/tests
+
+# The model fragment is read after this one, so these expand at run time
+TB_MODEL_C = $(addprefix $(MODEL_DIR)/,cbd_model.c cbd_model_scan.c cbd_model_alloc.c) $(MODEL_DEMOD_SRC)
+TB_C = dv/channel/cbd_channel.c $(TB_MODEL_C)
+TB_SIM_ARGS = -f $(RTL_LIST) $(TB_INCLUDES) $(TB_SOURCES) $(TB_C) --top $(TB_TOP)
+
+# Tests in make test, known issues, and the longer runs of test-long
+TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burst noise \
+	backpressure oqpsk-timing drop nominal
+
+# Both capacity runs send 32 bursts 903 Hz apart and lose one, because its neighbours' preambles
+# fill its shoulder bins before 11 frames have passed since its first peak. In capacity it is the
+# burst at -9482 Hz, in capacity-close the one at -7677 Hz.
+TB_KNOWN_ISSUES := capacity capacity-close
+TB_LONG_TESTS :=
+
+# A test is named by its target; its seed name is the target with underscores
+define tb_test_rule
+.PHONY: test-top-$(1)
+test-top-$(1): tb-dut
+	@mkdir -p $$(TB_OUT)
+	$$(SIM_RUN) $$(TB_SIM_ARGS) +TEST=$(subst -,_,$(1)) +SEED_NAME=top_$(subst -,_,$(1)) \
+		2>&1 | tee $$(TB_OUT)/$(1).log
+endef
+
+$(foreach test,$(TB_TESTS) $(TB_KNOWN_ISSUES) $(TB_LONG_TESTS),$(eval $(call tb_test_rule,$(test))))
+
+TESTS += $(addprefix test-top-,$(TB_TESTS))
+KNOWN_ISSUES += $(addprefix test-top-,$(TB_KNOWN_ISSUES))
+TB_LONG_TARGETS := $(addprefix test-top-,$(TB_LONG_TESTS))
+
+.PHONY: tb-dut test-long tb-verilator tb-verilator-run
+
+# The testbench needs the integrated top level, so a missing one fails the test
+tb-dut:
+	@test -f rtl/cbd_top.sv || { echo "test-top: rtl/cbd_top.sv does not exist"; exit 1; }
+
+test-long: $(TB_LONG_TARGETS)
+	@test -n "$(strip $(TB_LONG_TARGETS))" || { echo "test-long: no longer runs listed"; exit 1; }
+
+# VERILATOR BUILD
+
+# C goes through the C compiler, because Verilator compiles .c files as C++
+TB_C_FLAGS := -std=c99 -O2 -Wall -Wextra -pedantic
+TB_VERILATOR_DIR := $(TB_OUT)/verilator
+TB_VERILATOR_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps -O2 -j 2
+TB_COVERAGE ?=
+TB_TEST ?= modes_4800
+
+$(TB_OUT)/c/libcbd_tb.a: dv/channel/cbd_channel.c $(wildcard dv/model/*.c dv/model/*.h)
+	@mkdir -p $(@D)
+	rm -f $@ $(@D)/*.o
+	for source in $(TB_C); do \
+		$(CC) $(TB_C_FLAGS) -Idv/channel -I$(MODEL_DIR) -c -o $(@D)/$$(basename $$source .c).o $$source; \
+	done
+	ar rcs $@ $(@D)/*.o
+
+tb-verilator: $(TB_OUT)/c/libcbd_tb.a
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(if $(TB_COVERAGE),--coverage-line --coverage-user) \
+		-Mdir $(TB_VERILATOR_DIR) --top-module $(TB_TOP) -f $(RTL_LIST) $(TB_INCLUDES) \
+		$(TB_SOURCES) $(abspath $<) -LDFLAGS -lm
+
+tb-verilator-run:
+	$(TB_VERILATOR_DIR)/V$(TB_TOP) +TEST=$(TB_TEST) +SEED_NAME=top_$(TB_TEST) +verilator+seed+$(SEED) +verilator+error+limit+200

@@ -1,0 +1,43 @@
+// Thirty-three carriers: the last to be confirmed finds no free context
+task automatic test_drop(string seed_name);
+  real frequency[33];
+  logic [31:0] value;
+
+  set_spacing(416);
+  begin_test(seed_name, 60.0, 26_000 * 416 * 2 + 12_000_000);
+  set_segment(0, -37000.0, 37000.0, 0, 2400, 256);
+  commit_segments();
+  set_ctrl(1'b1, 1'b1);
+
+  // Carriers 2 kHz apart, low enough that their sum stays clear of the input range. The
+  // thirty-third starts 3,000 samples after the others.
+  for (int k = 0; k < 33; k++) begin
+    frequency[k] = -32000.0 + 2000.0 * k + random_real(-200.0, 200.0);
+  end
+  for (int k = 0; k < 33; k++) begin
+    int slot = (k * 17) % 33;  // the late carrier sits mid-band
+    void'(add_burst(
+        0,
+        2400,
+        k == 32 ? 6000 : 3000 + 40 * k,
+        frequency[slot],
+        256,
+        20.0,
+        random_real(
+            0.0, 32.0
+        ),
+        0.0,
+        0.0,
+        random_real(
+            0.0, 360.0)
+    ));
+  end
+  wait_samples(latest_burst_end() + 3000);
+  quiesce(8_000_000);
+
+  reg_read(RegCntDrop, value);
+  if (value != 1) tb_error($sformatf("CNT_DROP is %0d, expected 1", value));
+  if (dut_records.size() != 32) tb_error($sformatf("%0d records, expected 32", dut_records.size()));
+  if (record_near(frequency[(32*17)%33], 500.0) != null)
+    tb_error($sformatf("the late carrier at %.0f Hz has a record", frequency[(32*17)%33]));
+endtask

@@ -1,0 +1,89 @@
+// TEST HELPERS
+
+function automatic real random_real(real low, real high);
+  return test_random.uniform(low, high);
+endfunction
+
+function automatic int unsigned count_status(int unsigned status);
+  int unsigned count = 0;
+  foreach (dut_records[r]) if (dut_records[r].status() == status) count++;
+  return count;
+endfunction
+
+// The record closest in frequency to hz, within tolerance, or null
+function automatic cbd_record record_near(real hz, real tolerance = 300.0);
+  cbd_record best = null;
+  real best_distance = tolerance;
+  foreach (dut_records[r]) begin
+    real distance = hz_of_word(dut_records[r].frequency()) - hz;
+    if (distance < 0) distance = -distance;
+    if (distance <= best_distance) begin
+      best = dut_records[r];
+      best_distance = distance;
+    end
+  end
+  return best;
+endfunction
+
+function automatic longint latest_burst_end();
+  longint last = 0;
+  for (int b = 0; b < cbd_chan_num_bursts(chan); b++) begin
+    if (cbd_chan_burst_end(chan, b) > last) last = cbd_chan_burst_end(chan, b);
+  end
+  return last - chan_offset;
+endfunction
+
+// Three segments, one per mode, at one rate
+task automatic three_mode_segments(int rate, int payload);
+  set_segment(0, -14000.0, -6000.0, 0, rate, payload);
+  set_segment(1, -5000.0, 5000.0, 1, rate, payload);
+  set_segment(2, 6000.0, 14000.0, 2, rate, payload);
+  commit_segments();
+  set_ctrl(1'b1, 1'b1);
+endtask
+
+task automatic read_check(logic [11:0] addr, logic [31:0] expected, string what);
+  logic [31:0] value;
+  reg_read(addr, value);
+  if (value !== expected)
+    tb_error($sformatf("%s: read %08h, expected %08h", what, value, expected));
+endtask
+
+`include "cbd_test_modes.svh"
+`include "cbd_test_moderate.svh"
+`include "cbd_test_lost.svh"
+`include "cbd_test_no_uw.svh"
+`include "cbd_test_backpressure.svh"
+`include "cbd_test_apb.svh"
+`include "cbd_test_reset.svh"
+`include "cbd_test_writes.svh"
+`include "cbd_test_long_burst.svh"
+`include "cbd_test_noise.svh"
+`include "cbd_test_drop.svh"
+`include "cbd_test_nominal.svh"
+`include "cbd_test_oqpsk_timing.svh"
+`include "cbd_test_capacity.svh"
+
+task automatic run_test(string name);
+  string seed_name = name;
+  void'($value$plusargs("SEED_NAME=%s", seed_name));
+  case (name)
+    "modes_4800": test_modes(seed_name, 4800);
+    "modes_2400": test_modes(seed_name, 2400);
+    "moderate": test_moderate(seed_name);
+    "lost": test_lost(seed_name);
+    "no_uw": test_no_uw(seed_name);
+    "backpressure": test_backpressure(seed_name);
+    "apb": test_apb(seed_name);
+    "reset": test_reset(seed_name);
+    "writes": test_writes(seed_name);
+    "long_burst": test_long_burst(seed_name);
+    "noise": test_noise(seed_name);
+    "drop": test_drop(seed_name);
+    "nominal": test_nominal(seed_name);
+    "oqpsk_timing": test_oqpsk_timing(seed_name);
+    "capacity": test_capacity(seed_name, 6);
+    "capacity_close": test_capacity(seed_name, 3);
+    default: $fatal(1, "tb_cbd_top: unknown test %s", name);
+  endcase
+endtask
