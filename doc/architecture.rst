@@ -150,7 +150,7 @@ Each peak of frame f is handled in bin order:
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
 3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
-4. Confirmation: a PENDING entry that takes a peak with ``f - first >= C`` is confirmed. C is 11 frames at 4,800 baud and 16 at 2,400, one more than the longest run of frames in which the alternating preamble of a burst can show its lines at f +- Rs/2, plus the RRC tails. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length, while C comes from the rate stored at the first sighting. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
+4. Confirmation: a PENDING entry that takes a peak with ``f - first >= C`` is confirmed. C is 10 frames at 4,800 baud, one more than the longest run of frames in which the alternating preamble of a burst can show its lines at f +- Rs/2 (``(32 sps + 640) / 128``, 9 frames). At 2,400 baud C is 16, which also leaves room for the RRC tails. A 4,800-baud carrier lasts only 16 frames, and in a crowded band its last frames can be hidden by its neighbours' preamble lines, so no margin is taken there. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length, while C comes from the rate stored at the first sighting. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
 5. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
 Confirmation replaces any merge rule around f +- Rs/2. A preamble line, a noise peak or a fluctuation of a data spectrum is seen for too few frames to be confirmed, while a real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400). A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop. A real burst that starts near a busy context's preamble line is confirmed like any other.
@@ -414,7 +414,7 @@ speed with all 32 backlogged                       2.42x        2.48x
 
 The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 709 cycles at 4,800 baud (three per burst) and 669 at 2,400. The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
-With confirmation the backlog at allocation is the four-frame window, the guard and C frames: 2,304 samples (30.0 ms) at 4,800 baud and 2,944 samples (38.3 ms) at 2,400. At 2.42 and 2.48 times real time it is cleared within 21 ms and 26 ms, inside the 40 ms target.
+With confirmation the backlog at allocation is the four-frame window, the guard and C frames: 2,176 samples (28.3 ms) at 4,800 baud and 2,944 samples (38.3 ms) at 2,400. At 2.42 and 2.48 times real time it is cleared within 20 ms and 26 ms, inside the 40 ms target.
 
 RAMs
 ----

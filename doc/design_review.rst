@@ -25,7 +25,7 @@ Review of the plan
    * - R2
      - A strong burst is seen early, so its start estimate is about 50 symbols before its true start. Its preamble lines at f +- Rs/2 then appear after a merge window placed at the nominal preamble offset and take two extra contexts.
      - high
-     - The line merge window is gone. A new tone is confirmed only when it is still seen C frames after its first sighting (11 at 4,800 baud, 16 at 2,400), longer than any preamble line can last.
+     - The line merge window is gone. A new tone is confirmed only when it is still seen C frames after its first sighting (10 at 4,800 baud, 16 at 2,400), longer than any preamble line can last.
      - ``test-allocator`` (lines never confirm), ``model-test`` (bursts at 6 and 20 dB give one detection each)
      - yes
    * - R3

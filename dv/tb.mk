@@ -10,15 +10,14 @@ TB_MODEL_C = $(addprefix $(MODEL_DIR)/,cbd_model.c cbd_model_scan.c cbd_model_al
 TB_C = dv/channel/cbd_channel.c $(TB_MODEL_C)
 TB_SIM_ARGS = -f $(RTL_LIST) $(TB_INCLUDES) $(TB_SOURCES) $(TB_C) --top $(TB_TOP)
 
-# Tests in make test, known issues, and the longer runs of test-long
+# Tests in make test, and known issues
 TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burst noise \
-	backpressure oqpsk-timing drop nominal
+	backpressure oqpsk-timing drop nominal capacity
 
-# Both capacity runs send 32 bursts 903 Hz apart and lose one, because its neighbours' preambles
-# fill its shoulder bins before 11 frames have passed since its first peak. In capacity it is the
-# burst at -9482 Hz, in capacity-close the one at -7677 Hz.
-TB_KNOWN_ISSUES := capacity capacity-close
-TB_LONG_TESTS :=
+# The run with starts spread over three frames loses one of its 32 bursts: its neighbours'
+# preamble lines hide its carrier before the tenth frame after its first sighting, so it is never
+# confirmed. Block and model agree.
+TB_KNOWN_ISSUES := capacity-close
 
 # A test is named by its target; its seed name is the target with underscores
 define tb_test_rule
@@ -29,20 +28,17 @@ test-top-$(1): tb-dut
 		2>&1 | tee $$(TB_OUT)/$(1).log
 endef
 
-$(foreach test,$(TB_TESTS) $(TB_KNOWN_ISSUES) $(TB_LONG_TESTS),$(eval $(call tb_test_rule,$(test))))
+$(foreach test,$(TB_TESTS) $(TB_KNOWN_ISSUES),$(eval $(call tb_test_rule,$(test))))
 
 TESTS += $(addprefix test-top-,$(TB_TESTS))
 KNOWN_ISSUES += $(addprefix test-top-,$(TB_KNOWN_ISSUES))
-TB_LONG_TARGETS := $(addprefix test-top-,$(TB_LONG_TESTS))
 
-.PHONY: tb-dut test-long tb-verilator tb-verilator-run
+.PHONY: tb-dut tb-verilator tb-verilator-run
 
 # The testbench needs the integrated top level, so a missing one fails the test
 tb-dut:
 	@test -f rtl/cbd_top.sv || { echo "test-top: rtl/cbd_top.sv does not exist"; exit 1; }
 
-test-long: $(TB_LONG_TARGETS)
-	@test -n "$(strip $(TB_LONG_TARGETS))" || { echo "test-long: no longer runs listed"; exit 1; }
 
 # VERILATOR BUILD
 

@@ -62,7 +62,7 @@ module cbd_allocator #(
   localparam int unsigned AgeW = 5;
   localparam int unsigned StepW = 6;
   localparam logic [AgeW-1:0] AgeMax = '1;
-  localparam logic [AgeW-1:0] ConfirmFrames4800 = 5'd11;
+  localparam logic [AgeW-1:0] ConfirmFrames4800 = 5'd10;
   localparam logic [AgeW-1:0] ConfirmFrames2400 = 5'd16;
   localparam int unsigned LastMax = 2;
   localparam int unsigned EstimateOffset = 384;  // three frames

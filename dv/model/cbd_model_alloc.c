@@ -4,7 +4,7 @@
 #include "cbd_model_int.h"
 
 #define MAX_AGE 2
-#define CONFIRM_4800 11
+#define CONFIRM_4800 10
 #define CONFIRM_2400 16
 #define BACKLOG 7424
 

@@ -380,13 +380,13 @@ static void test_pending_tone(void) {
   ok &= alloc_frame(15, 100, 10) == CBD_ALLOC_NEW && cbd_model_alloc_entry(1, CBD_ENTRY_STATE) == CBD_TONE_PENDING;
   check(ok, "pending tone: merge radius measured from the replaced tone");
 
-  for (long long f = 16; f < 21; f++) alloc_frame(f, 560, 1);
-  ok = alloc_frame(21, 560, 1) == CBD_ALLOC_ALLOCATED && cbd_model_token_count() == 1 &&
+  for (long long f = 16; f < 20; f++) alloc_frame(f, 560, 1);
+  ok = alloc_frame(20, 560, 1) == CBD_ALLOC_ALLOCATED && cbd_model_token_count() == 1 &&
        cbd_model_token(0, CBD_TOKEN_FREQ) == (560LL << 16) && cbd_model_token(0, CBD_TOKEN_UW_THR) == 80 &&
        cbd_model_token(0, CBD_TOKEN_CAR_ACQ_KP) == 802 && cbd_model_token(0, CBD_TOKEN_CAR_TRK_KI) == 59 &&
        cbd_model_token(0, CBD_TOKEN_TIM_KP) == 770;
-  ok &= alloc_frame(22, 600, 1000) == CBD_ALLOC_MERGED && cbd_model_alloc_entry(0, CBD_ENTRY_TONE) == 560;
-  check(ok && reg_read(CNT_MERGE) == 11, "pending tone: confirmed with the strongest tone, kept once tracked");
+  ok &= alloc_frame(21, 600, 1000) == CBD_ALLOC_MERGED && cbd_model_alloc_entry(0, CBD_ENTRY_TONE) == 560;
+  check(ok && reg_read(CNT_MERGE) == 10, "pending tone: confirmed with the strongest tone, kept once tracked");
   check_clean("pending tone");
 }
 
