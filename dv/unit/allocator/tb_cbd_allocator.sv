@@ -12,6 +12,8 @@ module tb_cbd_allocator;
   localparam int unsigned NumEntries = NumContexts + cbd_pkg::DefaultCfg.num_untracked;
   localparam int unsigned NumSegments = cbd_pkg::DefaultCfg.num_segments;
   localparam int unsigned ExpiredW = $clog2(NumEntries + 1);
+  localparam int ConfirmFrames4800 = 10;  // C, frames from first sighting to confirmation
+  localparam int ConfirmFrames2400 = 16;
 
   // SETTINGS AS SOFTWARE WROTE THEM
 
@@ -163,7 +165,7 @@ module tb_cbd_allocator;
           tone[hit]  = tone_value;
           power[hit] = power_value;
         end
-        needed = (rate[hit] == 1) ? 11 : 16;
+        needed = (rate[hit] == 1) ? ConfirmFrames4800 : ConfirmFrames2400;
         if (state[hit] == Pending && frame - first[hit] >= needed) begin
           int band_now;
           band_now = lookup(tone[hit]);
@@ -673,7 +675,7 @@ module tb_cbd_allocator;
     foreach (taken[i]) begin
       expect_equal($sformatf("context of token %0d", i), taken[i].ctx, i);
       expect_equal($sformatf("tone of token %0d", i), taken[i].tone, order[i]);
-      expect_equal($sformatf("frame of token %0d", i), taken[i].frame, 21);
+      expect_equal($sformatf("frame of token %0d", i), taken[i].frame, 10 + ConfirmFrames4800);
     end
   endtask
 
@@ -713,19 +715,19 @@ module tb_cbd_allocator;
         rate: 1,
         payload: 1000
     };
-    // 4,800 baud: carrier for 16 frames, then lines 8 bins away for ten frames
+    // 4,800 baud: carrier for 16 frames, then lines 8 bins away for C - 1 frames
     add_carrier(2000, 10, 25);
-    add_carrier(2000 - 2048, 26, 35);
-    add_carrier(2000 + 2048, 26, 35);
-    // 2,400 baud: carrier for 32 frames, then lines 4 bins away for fifteen frames
+    add_carrier(2000 - 2048, 26, 25 + ConfirmFrames4800 - 1);
+    add_carrier(2000 + 2048, 26, 25 + ConfirmFrames4800 - 1);
+    // 2,400 baud: carrier for 32 frames, then lines 4 bins away for C - 1 frames
     add_carrier(-20000, 10, 41);
-    add_carrier(-20000 - 1024, 42, 56);
-    add_carrier(-20000 + 1024, 42, 56);
+    add_carrier(-20000 - 1024, 42, 41 + ConfirmFrames2400 - 1);
+    add_carrier(-20000 + 1024, 42, 41 + ConfirmFrames2400 - 1);
     // Boundary: a tone seen for C frames stays pending, one seen for C + 1 frames is confirmed
-    add_carrier(9000, 60, 70);
-    add_carrier(12000, 60, 71);
-    add_carrier(-15000, 60, 75);
-    add_carrier(-18000, 60, 76);
+    add_carrier(9000, 60, 60 + ConfirmFrames4800 - 1);
+    add_carrier(12000, 60, 60 + ConfirmFrames4800);
+    add_carrier(-15000, 60, 60 + ConfirmFrames2400 - 1);
+    add_carrier(-18000, 60, 60 + ConfirmFrames2400);
     finish_test(85);
     expect_equal("detections", seen.detections, 4);
     expect_equal("expired", seen.expired, 6);
@@ -747,16 +749,18 @@ module tb_cbd_allocator;
     add_carrier(5000, 50, 65);
     // Confirmed while disabled, then enabled again: never allocated
     add_carrier(-7000, 60, 90);
-    wait_frame(64);
+    wait_frame(60 + ConfirmFrames4800 - 7);
     written.alloc_enable = 1'b0;
-    wait_frame(74);
+    wait_frame(60 + ConfirmFrames4800 + 3);
     written.alloc_enable = 1'b1;
     finish_test(95);
     expect_equal("detections", seen.detections, 1);
     expect_equal("tokens", taken.size(), 1);
     expect_equal("ignored", seen.ignored, 2);
     expect_equal("expired", seen.expired, 0);
-    if (taken.size() == 1) expect_equal("confirmation frame", taken[0].frame, 61);
+    if (taken.size() == 1) begin
+      expect_equal("confirmation frame", taken[0].frame, 50 + ConfirmFrames4800);
+    end
   endtask
 
   // Peaks outside the enabled segments, edges, overlaps and the rate of each segment
@@ -810,11 +814,11 @@ module tb_cbd_allocator;
       case (taken[i].tone)
         -2000, -1200: begin
           expect_equal("segment", taken[i].segment, 0);
-          expect_equal("frame", taken[i].frame, 26);
+          expect_equal("frame", taken[i].frame, 10 + ConfirmFrames2400);
         end
         0, 3000: begin
           expect_equal("segment", taken[i].segment, 1);
-          expect_equal("frame", taken[i].frame, 21);
+          expect_equal("frame", taken[i].frame, 10 + ConfirmFrames4800);
         end
         7000: expect_equal("segment", taken[i].segment, 3);
         default: fail($sformatf("tone %0d confirmed", taken[i].tone));
@@ -833,10 +837,10 @@ module tb_cbd_allocator;
         rate: 1,
         payload: 500
     };
-    add_carrier(1000, 10, 30);  // confirmed at 21 under the first table
-    add_carrier(4000, 20, 40);  // first seen at 4,800 baud, confirmed at 31 under the second
-    add_carrier(-4000, 25, 50);  // first seen at 2,400 baud, confirmed at 41
-    wait_frame(22);
+    add_carrier(1000, 10, 30);  // confirmed under the first table
+    add_carrier(4000, 20, 40);  // first seen at 4,800 baud, confirmed under the second
+    add_carrier(-4000, 25, 50);  // first seen at 2,400 baud
+    wait_frame(10 + ConfirmFrames4800 + 1);
     written.segment[0] = '{
         enable: 1'b1,
         low: -10000,
@@ -876,15 +880,15 @@ module tb_cbd_allocator;
         1000: begin
           expect_equal("first mode", taken[i].mode, 0);
           expect_equal("first rate", taken[i].rate, 1);
-          expect_equal("first frame", taken[i].frame, 21);
+          expect_equal("first frame", taken[i].frame, 10 + ConfirmFrames4800);
         end
         4000: begin
           expect_equal("second mode", taken[i].mode, 1);
           expect_equal("second rate", taken[i].rate, 0);
           expect_equal("second payload", taken[i].payload, 1200);
-          expect_equal("second frame", taken[i].frame, 31);
+          expect_equal("second frame", taken[i].frame, 20 + ConfirmFrames4800);
         end
-        -4000:   expect_equal("third frame", taken[i].frame, 41);
+        -4000:   expect_equal("third frame", taken[i].frame, 25 + ConfirmFrames2400);
         default: fail($sformatf("tone %0d confirmed", taken[i].tone));
       endcase
     end
@@ -892,6 +896,7 @@ module tb_cbd_allocator;
 
   // The settings of frame f hold for all its peaks, even when they are taken after tick f + 1
   task automatic test_late_peaks();
+    int confirm;
     start_test("late_peaks");
     written.segment[0] = '{
         enable: 1'b1,
@@ -901,17 +906,19 @@ module tb_cbd_allocator;
         rate: 1,
         payload: 500
     };
-    add_carrier(100, 10, 30);  // confirmed at 21, first in bin order
-    add_carrier(-512, 10, 30);  // confirmed at 21, last in bin order
-    // The first token of frame 21 is held past tick 22, which brings new settings
-    token_block_until = 128 * (frame_base + 24) + 20;
-    wait_frame(21);
+    confirm = 10 + ConfirmFrames4800;
+    add_carrier(100, 10, 30);  // first in bin order
+    add_carrier(-512, 10, 30);  // last in bin order
+    // The first token of the confirmation frame is held past the next tick, which brings new
+    // settings
+    token_block_until = 128 * (frame_base + confirm + 3) + 20;
+    wait_frame(confirm);
     written.segment[0].mode = 2;
     written.segment[0].payload = 900;
     written.alloc_enable = 1'b0;
-    wait_frame(22);
+    wait_frame(confirm + 1);
     if (taken.size() != 0) begin
-      fail("the first token of frame 21 was not held");
+      fail("the first token of the confirmation frame was not held");
     end
     finish_test(40);
     expect_equal("detections", seen.detections, 2);
@@ -935,37 +942,39 @@ module tb_cbd_allocator;
     expect_equal("merges", seen.merges, 1 + 14);
     if (taken.size() == 1) begin
       expect_equal("tone", taken[0].tone, 1000);
-      expect_equal("frame", taken[0].frame, 21);
+      expect_equal("frame", taken[0].frame, 10 + ConfirmFrames4800);
     end
   endtask
 
   // While pending, a stronger sighting moves the tone, and the confirmation looks at the new one
   task automatic test_strongest_sighting();
+    int confirm;
     start_test("strongest_sighting");
     written.segment[0] = '{enable: 1'b1, low: -30000, high: 1999, mode: 1, rate: 1, payload: 1000};
     written.segment[1] = '{enable: 1'b1, low: 2000, high: 30000, mode: 2, rate: 1, payload: 700};
     add_peak(10, 1900, 100);
     add_peak(11, 2100, 500);  // stronger: the tone becomes 2100, in segment 1
     add_peak(12, 1950, 500);  // as strong: no change
-    add_carrier(2100, 13, 21, 1, 200);  // confirmed at 21
+    confirm = 10 + ConfirmFrames4800;
+    add_carrier(2100, 13, confirm, 1, 200);
     // Tracked: a stronger peak no longer moves the tone, so 2860 is a new tone
-    add_carrier(2480, 22, 24, 1, 9000);
-    add_peak(25, 2860);
+    add_carrier(2480, confirm + 1, confirm + 3, 1, 9000);
+    add_peak(confirm + 4, 2860);
     // The confirming peak itself is the strongest
-    add_carrier(-5000, 40, 50, 1, 100);
-    add_peak(51, -5100, 800);
+    add_carrier(-5000, 40, 40 + ConfirmFrames4800 - 1, 1, 100);
+    add_peak(40 + ConfirmFrames4800, -5100, 800);
     finish_test(60);
     expect_equal("detections", seen.detections, 2);
     expect_equal("expired", seen.expired, 1);
-    expect_equal("merges", seen.merges, 2 + 9 + 3 + 11);
+    expect_equal("merges", seen.merges, 2 + (ConfirmFrames4800 - 2) + 3 + ConfirmFrames4800);
     foreach (taken[i]) begin
-      if (taken[i].frame == 21) begin
+      if (taken[i].frame == confirm) begin
         expect_equal("moved tone", taken[i].tone, 2100);
         expect_equal("segment of the moved tone", taken[i].segment, 1);
         expect_equal("mode of the moved tone", taken[i].mode, 2);
       end else begin
         expect_equal("tone of the confirming peak", taken[i].tone, -5100);
-        expect_equal("frame", taken[i].frame, 51);
+        expect_equal("frame", taken[i].frame, 40 + ConfirmFrames4800);
       end
     end
   endtask
@@ -974,16 +983,16 @@ module tb_cbd_allocator;
   task automatic test_busy_line();
     start_test("busy_line");
     add_carrier(4000, 10, 25);  // context 0, then its lines at 4,800 baud
-    add_carrier(4000 - 2048, 26, 35);
-    add_carrier(4000 + 2048, 26, 35);
-    add_carrier(4000 + 2048, 36, 49);  // a new burst on the upper line
+    add_carrier(4000 - 2048, 26, 25 + ConfirmFrames4800 - 1);
+    add_carrier(4000 + 2048, 26, 25 + ConfirmFrames4800 - 1);
+    add_carrier(4000 + 2048, 25 + ConfirmFrames4800, 49);  // a new burst on the upper line
     finish_test(60);
     expect_equal("detections", seen.detections, 2);
     expect_equal("expired", seen.expired, 1);
     expect_equal("tokens", taken.size(), 2);
     if (taken.size() == 2) begin
       expect_equal("second tone", taken[1].tone, 4000 + 2048);
-      expect_equal("second frame", taken[1].frame, 37);
+      expect_equal("second frame", taken[1].frame, 26 + ConfirmFrames4800);
       expect_equal("second context", taken[1].ctx, 1);
     end
   endtask
@@ -994,10 +1003,10 @@ module tb_cbd_allocator;
     start_test("release_rule");
     for (int i = 0; i < 32; i++) add_carrier(tone_of_bin(-48 + 3 * i), 10, 30);
     // Tones that confirm in frames 50, 51 and 62
-    add_carrier(tone_of_bin(100), 39, 55);
-    add_carrier(tone_of_bin(110), 40, 55);
-    add_carrier(tone_of_bin(-100), 51, 65);
-    add_carrier(tone_of_bin(-110), 51, 65);
+    add_carrier(tone_of_bin(100), 50 - ConfirmFrames4800, 55);
+    add_carrier(tone_of_bin(110), 51 - ConfirmFrames4800, 55);
+    add_carrier(tone_of_bin(-100), 62 - ConfirmFrames4800, 65);
+    add_carrier(tone_of_bin(-110), 62 - ConfirmFrames4800, 65);
     f = 50;
     // Stamp 128 f + 255 (the tick cycle of frame f) frees ctx 5 for frame f,
     // stamp 128 f + 256 frees ctx 3 only for frame f + 1
@@ -1102,7 +1111,9 @@ module tb_cbd_allocator;
       case (taken[i].tone)
         tone_of_bin(5): expect_equal("start near zero", taken[i].start, 0);
         tone_of_bin(15): expect_equal("start from estimate", taken[i].start, 128 * 94 - 256);
-        tone_of_bin(25): expect_equal("start at limit", taken[i].start, 128 * 141 - 7424);
+        tone_of_bin(25): begin
+          expect_equal("start at limit", taken[i].start, 128 * (130 + ConfirmFrames4800) - 7424);
+        end
         default: fail("unexpected tone");
       endcase
     end
