@@ -59,7 +59,7 @@ $(TB_OUT)/c/libcbd_tb.a: dv/channel/cbd_channel.c $(wildcard dv/model/*.c dv/mod
 
 tb-verilator: $(TB_OUT)/c/libcbd_tb.a
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(if $(TB_COVERAGE),--coverage-line --coverage-user) \
-		-Mdir $(TB_VERILATOR_DIR) --top-module $(TB_TOP) -f $(RTL_LIST) $(TB_INCLUDES) \
+		-Mdir $(TB_VERILATOR_DIR) --top-module $(TB_TOP) rtl/lint_waivers.vlt -f $(RTL_LIST) $(TB_INCLUDES) \
 		$(TB_SOURCES) $(abspath $<) -LDFLAGS -lm
 
 tb-verilator-run:

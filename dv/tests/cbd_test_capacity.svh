@@ -51,7 +51,7 @@ task automatic test_capacity(string seed_name, int unsigned spread_frames);
         mode[segment],
         4800,
         FirstStart + longint'(test_random.range(
-            spread_frames * FrameStep
+            32'(spread_frames * FrameStep)
         )),
         f,
         Payload,
