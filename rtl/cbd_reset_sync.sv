@@ -21,13 +21,9 @@ module cbd_reset_sync (
   // ASSERTIONS
 
 `ifndef SYNTHESIS
-  // Deferred, so that the asynchronous clear has landed when it is checked. An unknown start
-  // before the first reset edge is not counted.
-  always_comb begin
-    held_in_reset_a :
-    assert final (!(rst_ni === 1'b0 && rst_no === 1'b1))
-    else $error("cbd_reset_sync: rst_no high while rst_ni is low");
-  end
+  held_in_reset_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
+  else $error("cbd_reset_sync: rst_no high while rst_ni is low");
 `endif
 
 endmodule
