@@ -64,3 +64,21 @@ tb-verilator: $(TB_OUT)/c/libcbd_tb.a
 
 tb-verilator-run:
 	$(TB_VERILATOR_DIR)/V$(TB_TOP) +TEST=$(TB_TEST) +SEED_NAME=top_$(TB_TEST) +verilator+seed+$(SEED) +verilator+error+limit+200
+
+# COVERAGE
+
+# Line and branch coverage of the RTL from every top-level test in the Verilator build. The build
+# takes about a quarter of an hour, so this target is not part of make test.
+TB_COVERAGE_TESTS := $(subst -,_,$(TB_TESTS))
+
+.PHONY: coverage
+coverage:
+	$(MAKE) --no-print-directory tb-verilator TB_COVERAGE=1
+	@mkdir -p $(TB_OUT)/coverage
+	for test in $(TB_COVERAGE_TESTS); do \
+		$(TB_VERILATOR_DIR)/V$(TB_TOP) +TEST=$$test +SEED_NAME=top_$$test +verilator+seed+$(SEED) \
+			+verilator+coverage+file+$(TB_OUT)/coverage/$$test.dat > $(TB_OUT)/coverage/$$test.log 2>&1 || \
+			{ echo "coverage: test $$test failed"; exit 1; }; \
+	done
+	verilator_coverage --write-info $(TB_OUT)/coverage/merged.info $(TB_OUT)/coverage/*.dat
+	$(PYTHON) scripts/coverage_summary.py $(TB_OUT)/coverage/merged.info | tee $(TB_OUT)/coverage/summary.txt
