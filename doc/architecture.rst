@@ -329,10 +329,10 @@ With the carrier gains (Kp, Ki) of the acquisition set before UW lock and of the
 
    nu    = sat(nu + ec * Ki, 32)
    theta = theta + nu + ((ec * Kp) << 4)                   mod 2^32
-   iota  = sat(iota + ((et * Kit) >>> 12), 24)
+   iota  = sat(iota + ((et * Kit) >>> 12), W)
    tau   = tau + 4 * 2^16 + ((et * Kpt) >>> 8) + iota      mod 2^32
 
-The switch to the tracking gains applies from the first step of the job after the one in which frame sync found the UW, the same job-boundary rule as the frequency correction.
+The switch to the tracking gains applies from the first step of the job after the one in which frame sync found the UW, the same job-boundary rule as the frequency correction. W is 24 in acquisition and 9 in tracking, with the same switch. That holds the timing rate to about +-970 ppm after lock. A wider integrator only let the timing run through whole symbols in long bursts, which then ended as LOST at a pilot block (``curves``).
 
 Symbols out
 ~~~~~~~~~~~

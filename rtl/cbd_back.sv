@@ -292,6 +292,7 @@ module cbd_back #(
       .w_i           (w),
       .tau_i         (state_q.base.tau),
       .iota_i        (state_q.base.iota),
+      .tracking_i    (tracking_q),
       .gain_i        (state_q.base.gain),
       .gains_i       (state_q.base.loops.timing),
       .interp_start_i(interp_start),

@@ -599,7 +599,8 @@ static void back_step(cbd_demod *d) {
   int64_t kit = d->cfg.tim_ki & 0xFFFF;
   d->nu = (int32_t)sat((int64_t)d->nu + ec * ki, 32);
   d->theta += (uint32_t)d->nu + (uint32_t)((uint64_t)(ec * kp) << 4);
-  d->iota = (int32_t)sat((int64_t)d->iota + asr(et * kit, 12), 24);
+  /* in tracking the timing rate is held to about +-970 ppm */
+  d->iota = (int32_t)sat((int64_t)d->iota + asr(et * kit, 12), d->tracking ? 9 : 24);
   d->tau += (4u << 16) + (uint32_t)asr(et * kpt, 8) + (uint32_t)d->iota;
   d->step++;
   d->job_steps++;

@@ -347,7 +347,7 @@ package cbd_back_model_pkg;
       // Loop update in order
       nu = sat(nu + ec * ki, 32);
       theta = wrap32(theta + nu + ((ec * kp) <<< 4));
-      iota = sat(iota + ((et * kit) >>> 12), 24);
+      iota = sat(iota + ((et * kit) >>> 12), tracking ? 9 : 24);
       tau = wrap32(tau + (4 <<< 16) + ((et * kpt) >>> 8) + iota);
 
       ui_prev = ui;
