@@ -175,6 +175,19 @@ Faults found during design
      - ``test-back-model``, ``curves-quick`` (Es/N0 field error)
      - yes
 
+   * - D11
+     - In bursts of 2,048 symbols the timing integrator could wander to thousands of ppm and let the timing run through whole symbols, so a pilot block was read one symbol off and the burst ended as LOST, several bursts in a hundred at 2,400 baud.
+     - medium
+     - After UW lock the timing integrator is held to 9 bits (about +-970 ppm). Re-aligning a pilot block read one beat off was also tried on the model and is not built (known issue).
+     - ``curves``
+     - yes
+   * - D12
+     - 32 bursts 903 Hz apart starting within six frames: the last burst's carrier was hidden by its neighbours' preamble lines before it had been seen for 11 frames, so it was never confirmed.
+     - medium
+     - C at 4,800 baud is 10 frames, one more than the longest preamble line. With all 32 starting within three frames one burst is still lost (known issue).
+     - ``test-top-capacity``, ``test-top-capacity-close``
+     - yes
+
 Risk
 ----
 
