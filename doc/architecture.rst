@@ -23,8 +23,7 @@ Units
 Unit                   Job                                                             Memory
 =====================  ==============================================================  =========================================
 ``cbd_sample_ring``    input stream, 64-bit sample count, ring write, read arbiter      ring 8192 x 24 (1P 8192x32 macro)
-``cbd_scanner``        Hann window, FFT, bin power, moving sum, floor, peak tests       FFT work 256 x 32, history 1024 x 32,
-                                                                                       moving sum, floor and hot 256 x 74
+``cbd_scanner``        Hann window, FFT, bin power, moving sum, floor, peak tests       FFT work 256 x 32, history 1024 x 32, sums 256 x 74
 ``cbd_allocator``      segment lookup, tone table, confirmation, contexts, release     flops (48-entry tone table)
 ``cbd_scheduler``      read pointers, job issue, live edge, overrun, fetch             flops
 ``cbd_front``          DDS, mixer, decimate-by-4                                       decimator history 1024 x 32 (2P)
