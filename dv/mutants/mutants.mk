@@ -1,12 +1,15 @@
 # MUTANTS
 
 # Deliberate test bugs from the table, each planted in its own copy of the repository under
-# $(MUTANT_OUT). The scheduler's test fails on the unchanged RTL, so the scheduler and idle
-# control rows stay out of the default list until it passes.
+# $(MUTANT_OUT). Frame sync's row m05 survives its test and has neither a new test nor a proof
+# yet, so that unit's share runs as a known issue.
 MUTANT_TABLE := dv/mutants/table.tsv
 MUTANT_OUT = $(BUILD)/mutants
 MUTANT_ALL_UNITS := ring scanner allocator regs scheduler front back frame_sync record idle
-MUTANT_UNITS ?= ring scanner allocator regs front back frame_sync record
+MUTANT_UNITS ?= ring scanner allocator regs scheduler front back record idle
+
+TESTS += mutants
+KNOWN_ISSUES += mutants-table-frame_sync
 MUTANT_TIMEOUT ?= 600
 MUTANT_RUN = $(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) run --out $(MUTANT_OUT) \
 	--timeout $(MUTANT_TIMEOUT)
@@ -41,3 +44,27 @@ mutant-test-front:
 
 mutant-test-back:
 	$(MAKE) --no-print-directory $(filter test-back-%,$(TESTS))
+
+# EQUIVALENCE PROOFS
+
+# Rows with an equivalent disposition. The checker compares a snapshot of rtl/ with a copy of the
+# same snapshot that carries the row, so that edits to rtl/ during the run cannot reach the proof.
+# A proof takes over ten minutes, so it is not part of make test.
+EQY ?= eqy
+MUTANT_PROOF_OUT = $(BUILD)/mutant_proofs
+MUTANT_PROOFS := m16
+
+.PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOFS))
+
+mutant-proofs: $(addprefix mutant-proof-,$(MUTANT_PROOFS))
+
+$(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
+	rm -rf $(MUTANT_PROOF_OUT)/$*
+	mkdir -p $(MUTANT_PROOF_OUT)/$*/gold $(MUTANT_PROOF_OUT)/$*/gate
+	cp rtl/*.sv $(MUTANT_PROOF_OUT)/$*/gold
+	cp $(MUTANT_PROOF_OUT)/$*/gold/*.sv $(MUTANT_PROOF_OUT)/$*/gate
+	$(PYTHON) formal/mutants/plant.py --table $(MUTANT_TABLE) --row $* $(MUTANT_PROOF_OUT)/$*/gate
+	cd $(MUTANT_PROOF_OUT)/$* && $(EQY) -f -j 2 -d eqy $(CURDIR)/formal/mutants/$*.eqy > eqy.log 2>&1 \
+		|| { tail -n 20 eqy.log; exit 1; }
+	@test -f $(MUTANT_PROOF_OUT)/$*/eqy/PASS || { echo "$*: no equivalence proof"; exit 1; }
+	@echo "$*: equivalent, log in $(MUTANT_PROOF_OUT)/$*/eqy.log"

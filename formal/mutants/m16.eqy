@@ -1,0 +1,36 @@
+# Both designs start from their own reset state, which is all that the row changes
+[gold]
+read_slang -DSYNTHESIS gold/cbd_pkg.sv gold/cbd_allocator.sv --top cbd_allocator
+prep -top cbd_allocator
+sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -w
+
+[gate]
+read_slang -DSYNTHESIS gate/cbd_pkg.sv gate/cbd_allocator.sv --top cbd_allocator
+prep -top cbd_allocator
+sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -w
+
+# free_hit_q differs until the first lookup loads it, and its one reader, the apply state, is
+# entered only from a lookup. It is therefore no match point, and neither is the state machine,
+# so that every partition reading free_hit_q holds both copies of that machine.
+[match *]
+gold-nomatch free_hit_q
+gold-nomatch state_q
+gold-nomatch state_d
+
+# Whole nets, which keeps the partitions few
+[collect *]
+join *
+
+# Induction first, except on the two widest partitions
+[strategy sat]
+use sat
+depth 5
+noapply cbd_allocator.tones_d
+noapply cbd_allocator.match
+
+# Sequential correspondence and PDR on what induction leaves undecided. Both sides start from
+# reset, so the X model is left off.
+[strategy pdr]
+use sby
+xprop off
+engine abc dc2; scorr; pdr
