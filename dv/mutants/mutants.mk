@@ -1,15 +1,13 @@
 # MUTANTS
 
 # Deliberate test bugs from the table, each planted in its own copy of the repository under
-# $(MUTANT_OUT). Frame sync's row m05 survives its test and has neither a new test nor a proof
-# yet, so that unit's share runs as a known issue.
+# $(MUTANT_OUT).
 MUTANT_TABLE := dv/mutants/table.tsv
 MUTANT_OUT = $(BUILD)/mutants
 MUTANT_ALL_UNITS := ring scanner allocator regs scheduler front back frame_sync record idle
-MUTANT_UNITS ?= ring scanner allocator regs scheduler front back record idle
+MUTANT_UNITS ?= ring scanner allocator regs scheduler front back frame_sync record idle
 
 TESTS += mutants
-KNOWN_ISSUES += mutants-table-frame_sync
 MUTANT_TIMEOUT ?= 600
 MUTANT_RUN = $(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) run --out $(MUTANT_OUT) \
 	--timeout $(MUTANT_TIMEOUT)
@@ -49,10 +47,10 @@ mutant-test-back:
 
 # Rows with an equivalent disposition. The checker compares a snapshot of rtl/ with a copy of the
 # same snapshot that carries the row, so that edits to rtl/ during the run cannot reach the proof.
-# A proof takes over ten minutes, so it is not part of make test.
+# The two proofs take about four minutes together, so they are not part of make test.
 EQY ?= eqy
 MUTANT_PROOF_OUT = $(BUILD)/mutant_proofs
-MUTANT_PROOFS := m16
+MUTANT_PROOFS := m12 m16
 
 .PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOFS))
 
