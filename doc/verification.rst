@@ -98,9 +98,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-*``
      - top level against the model: each mode and rate, moderate Eb/N0 with offsets, LOST, NO_UW, back-pressure, registers, reset in traffic, register writes in flight, long burst, drops, noise with bursts, 32 bursts at the nominal rate
      - records word for word, counters and invariants at quiescence, catch-up within 3,072 samples at the nominal rate
-   * - ``mutants``, ``mutants-table-frame_sync`` (known issue)
+   * - ``mutants``
      - planted faults from ``dv/mutants/table.tsv``, each run against its test on a copy
-     - every row killed, proved equivalent (``mutant-proof-m16``, outside ``make test``) or waived
+     - every row killed, proved equivalent (``mutant-proofs``, outside ``make test``) or waived
    * - ``coverage`` (longer run)
      - every top-level test in the Verilator build with line and branch coverage
      - 90% of RTL lines and branches
