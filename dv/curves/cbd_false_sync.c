@@ -3,18 +3,7 @@
 
 #include "cbd_channel.h"
 #include "cbd_model.h"
-
-/* REGISTERS */
-
-enum {
-  REG_CTRL = 0x008,
-  REG_SEG_LOW = 0x080,
-  REG_SEG_HIGH = 0x084,
-  REG_SEG_CFG = 0x088,
-  REG_SEG_COMMIT = 0x0C0,
-  REG_CNT_PEAKS = 0x100,
-  REG_CNT_DETECT = 0x104
-};
+#include "cbd_regs.h"
 
 enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
 
@@ -33,11 +22,11 @@ static int run(const char *seed, int rate_bit, long frames, double target) {
   int chan = cbd_chan_new(seed, 300.0);
 
   cbd_model_reset(1, 1);
-  cbd_model_apb_write(REG_SEG_LOW, -11947, 0, 0);
-  cbd_model_apb_write(REG_SEG_HIGH, 11947, 0, 0);
-  cbd_model_apb_write(REG_SEG_CFG, (256 << 16) | (rate_bit << 3) | 1, 0, 0);
-  cbd_model_apb_write(REG_SEG_COMMIT, 1, 0, 0);
-  cbd_model_apb_write(REG_CTRL, 3, 0, 0);
+  cbd_model_apb_write((int)CBD_SEG_LOW_ADDR(0), -11947, 0, 0);
+  cbd_model_apb_write((int)CBD_SEG_HIGH_ADDR(0), 11947, 0, 0);
+  cbd_model_apb_write((int)CBD_SEG_CFG_ADDR(0), (256 << 16) | (rate_bit << 3) | 1, 0, 0);
+  cbd_model_apb_write((int)CBD_SEG_COMMIT_ADDR, 1, 0, 0);
+  cbd_model_apb_write((int)CBD_CTRL_ADDR, 3, 0, 0);
 
   for (long long n = 0; n < samples; n++) {
     int i, q;
@@ -60,7 +49,7 @@ static int run(const char *seed, int rate_bit, long frames, double target) {
   printf("  %s  false sync, noise only, %d baud segment: %ld of %ld frames (%.4f%%), %ld records, %ld NO_UW, "
          "%d detections, %d peaks (target <= %.2f%%)\n",
          pass ? "PASS" : "FAIL", rate_bit ? 4800 : 2400, syncs, frames, 100.0 * fraction, records, no_uw,
-         read_reg(REG_CNT_DETECT), read_reg(REG_CNT_PEAKS), 100.0 * target);
+         read_reg((int)CBD_CNT_DETECT_ADDR), read_reg((int)CBD_CNT_PEAKS_ADDR), 100.0 * target);
   if (cbd_model_errors()) printf("  model error: %s\n", cbd_model_error_text());
   return pass;
 }

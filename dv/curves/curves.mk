@@ -51,7 +51,7 @@ FALSE_SYNC := $(CURVES_OUT)/cbd_false_sync
 
 $(FALSE_SYNC): dv/curves/cbd_false_sync.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
 	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
 
 .PHONY: false-sync
 TESTS += false-sync
