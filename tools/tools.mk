@@ -15,3 +15,22 @@ SIM_SRAM_MODELS = +define+FUNCTIONAL -v $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_s
 
 # TOP and ELAB_DEFINES are set for each run by the top Makefile
 ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox cbd_clock_gate $(ELAB_DEFINES) -f $(RTL_LIST)
+
+# SYNTHESIS
+
+# syn/synth.mk gives SYNTH_TOP, SYNTH_DEFINES, SYNTH_UNITS, SYNTH_SDC and SYNTH_CORNER
+SYNTH_OUT = $(BUILD)/synth
+SYNTH_THREADS ?= 3
+SYNTH_CELL_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_$(SYNTH_CORNER).lib
+
+# The run writes the netlist, both as kept by unit and flat, and gatesyn's reports into SYNTH_OUT.
+# tools/synth_report.py then sums them by unit into summary.txt and fails on any line it does not
+# know.
+synth:
+	@mkdir -p $(SYNTH_OUT)
+	rm -f $(SYNTH_OUT)/*.rpt $(SYNTH_OUT)/summary.txt
+	gatesyn tools/synth.tcl top=$(SYNTH_TOP) rtl_list=$(RTL_LIST) sdc=$(SYNTH_SDC) \
+		out=$(SYNTH_OUT) threads=$(SYNTH_THREADS) corner=$(SYNTH_CORNER) \
+		"defines=$(SYNTH_DEFINES)" "units=$(SYNTH_UNITS)" 2>&1 | tee $(SYNTH_OUT)/synth.log
+	$(PYTHON) tools/synth_report.py $(SYNTH_OUT) --top $(SYNTH_TOP) --log $(SYNTH_OUT)/synth.log \
+		--liberty $(SYNTH_CELL_LIB) --corner $(SYNTH_CORNER) --output $(SYNTH_OUT)/summary.txt
