@@ -40,10 +40,11 @@ SRAM_CORE_MODELS = $(addprefix $(SRAM_MODEL_DIR)/, \
 TESTS :=
 KNOWN_ISSUES :=
 
+include syn/synth.mk
 include tools/tools.mk
 include $(sort $(wildcard dv/*.mk dv/*/*.mk))
 
-.PHONY: all lint test elab tables tables-check clean
+.PHONY: all lint test elab synth tables tables-check clean
 
 all: lint test elab
 
