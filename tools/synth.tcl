@@ -64,6 +64,6 @@ report_cell_usage > $opt(out)/cells.rpt
 report_memories > $opt(out)/memories.rpt
 report_estimate > $opt(out)/estimate.rpt
 report_checks -path_count 1000000 -slack_max 0 -format end > $opt(out)/endpoints.rpt
-report_checks -path_count 20 > $opt(out)/paths.rpt
+report_checks -path_count 1000000 -slack_max 0 > $opt(out)/paths.rpt
 write_netlist $opt(out)/$opt(top).v
 write_netlist -flat -paths $opt(out)/$opt(top)_flat.v

@@ -146,6 +146,46 @@ def parse_endpoints(path, top):
     return endpoints
 
 
+# FAILING PATHS
+
+def parse_paths(path, top, flops):
+    """Worst path of each failing endpoint, with its start and its levels of logic."""
+    endpoint_re = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+)$")
+    start_re = re.compile(r"^Startpoint (\S+)(?:, (?:rising|falling) edge of \S+)?$")
+    row_re = re.compile(r"^\s+-?[0-9.]+\s+-?[0-9.]+ [v^]\s+\d+\s+[0-9.]+\s+[0-9.]+\s+(.+)$")
+    cell_re = re.compile(r"\((\S+)\)")
+    closing_re = re.compile(r"^\s+-?[0-9.]+\s+(arrival at .+|required|slack \((?:violated|met)\))$")
+    header_re = re.compile(r"^\s+delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net$")
+    port_delay_re = re.compile(r"^\s+-?[0-9.]+\s+-?[0-9.]+\s+input delay and latency$")
+    paths = []
+    current = None
+    for number, line in enumerate(read_lines(path), 1):
+        if not line.strip() or any(form.match(line) for form in (header_re, port_delay_re, closing_re)):
+            continue
+        match = endpoint_re.match(line)
+        if match:
+            current = {"end": match.group(1), "slack": float(match.group(2)), "start": None, "levels": 0}
+            current["unit"] = unit_of_path(current["end"], top)
+            paths.append(current)
+            continue
+        if current is None:
+            raise ReportError(f"{path}:{number}: line before any endpoint: {line}")
+        match = start_re.match(line)
+        if match:
+            current["start"] = match.group(1)
+            continue
+        match = row_re.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: unknown line: {line}")
+        cell = cell_re.search(match.group(1))
+        if cell and cell.group(1) not in flops and not cell.group(1).startswith("RM_"):
+            current["levels"] += 1
+    for entry in paths:
+        if entry["start"] is None:
+            raise ReportError(f"{path}: endpoint {entry['end']} has no startpoint")
+    return paths
+
+
 # MEMORIES
 
 def parse_memories(path, top):
@@ -200,10 +240,13 @@ def summarize(args):
     endpoints = parse_endpoints(out / "endpoints.rpt", args.top)
     memories = parse_memories(out / "memories.rpt", args.top)
     estimate = parse_estimate(args.log)
+    paths = parse_paths(out / "paths.rpt", args.top, flops)
 
     worst = float(results["worst_slack"])
     if (worst < 0) != bool(endpoints):
         raise ReportError(f"worst slack {worst} does not fit {len(endpoints)} failing endpoints")
+    if len(paths) != len(endpoints):
+        raise ReportError(f"{len(paths)} failing paths against {len(endpoints)} failing endpoints")
 
     units = defaultdict(lambda: {"cells": 0, "area": 0.0, "flops": 0, "latches": 0})
     macros = []
@@ -268,6 +311,15 @@ def summarize(args):
     for unit in sorted(by_unit, key=lambda name: min(e[1] for e in by_unit[name])):
         worst_end = min(by_unit[unit], key=lambda e: e[1])
         lines.append(f"{unit:<18} {len(by_unit[unit]):6d} {worst_end[1]:9.3f}  {worst_end[2]} from {worst_end[3]}")
+    lines.append("")
+    lines.append("WORST PATHS BY UNIT")
+    lines.append(f"{'unit':<18} {'slack ns':>9} {'levels':>6}  endpoint, startpoint")
+    by_unit = defaultdict(list)
+    for entry in paths:
+        by_unit[entry["unit"]].append(entry)
+    for unit in sorted(by_unit, key=lambda name: min(e["slack"] for e in by_unit[name])):
+        for entry in sorted(by_unit[unit], key=lambda e: e["slack"])[:args.paths_per_unit]:
+            lines.append(f"{unit:<18} {entry['slack']:9.3f} {entry['levels']:6d}  {entry['end']}, {entry['start']}")
     return "\n".join(lines) + "\n"
 
 
@@ -279,6 +331,7 @@ def main():
     parser.add_argument("--liberty", nargs="+", required=True, help="cell libraries, for flops")
     parser.add_argument("--corner", required=True)
     parser.add_argument("--macro-prefix", default="RM_IHPSG13_")
+    parser.add_argument("--paths-per-unit", type=int, default=5)
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
     try:
