@@ -50,14 +50,16 @@ module cbd_esn0 #(
   localparam int unsigned DbShift = 12;
   localparam int unsigned StepW = 7;
 
-  // Sequence steps: reads on even steps 0 to 62, each entry registered on the next step and
-  // summed over the two after it, then the square of Sa, the logarithms and the result
+  // Sequence steps: reads on even steps 0 to 62, each entry registered on the next step, its
+  // terms formed over the two after it and added one step later, then the square of Sa, the
+  // logarithms and the result
   localparam logic [StepW-1:0] StepReadEnd = StepW'(2 * UwLen);
   localparam logic [StepW-1:0] StepLastSum = StepReadEnd + 1;
   localparam logic [StepW-1:0] StepSquare = StepLastSum + 1;
-  localparam logic [StepW-1:0] StepLogNum = StepLastSum + 2;
-  localparam logic [StepW-1:0] StepLogDen = StepLastSum + 3;
-  localparam logic [StepW-1:0] StepResult = StepLastSum + 4;
+  localparam logic [StepW-1:0] StepNum = StepLastSum + 2;
+  localparam logic [StepW-1:0] StepLogNum = StepLastSum + 3;
+  localparam logic [StepW-1:0] StepLogDen = StepLastSum + 4;
+  localparam logic [StepW-1:0] StepResult = StepLastSum + 5;
 
   if (!Cfg.enable_esn0) begin : g_build_error
     $error("cbd_esn0: instantiated in a build without the estimator");
@@ -81,6 +83,15 @@ module cbd_esn0 #(
   logic        [   LogW-1:0] log_den_q;
   logic signed [  EsnoW-1:0] esn0_q;
   logic                      done_q;
+
+  // Start request, registered before it steers the sequence
+  logic                      start_q;
+  logic        [   CtxW-1:0] start_ctx_q;
+  logic        [   PosW-1:0] start_oldest_q;
+  logic        [        1:0] start_rotation_q;
+  logic                      start_skewed_q;
+  logic                      start_qpsk_q;
+  logic        [  UwLen-1:0] start_uw_q;
 
   logic                      step_odd;
   logic        [   PosW-1:0] entry;  // entry read on this step
@@ -199,6 +210,12 @@ module cbd_esn0 #(
 
   assign square = LogInW'(square_in * square_in);
 
+  // Terms are registered and added one step later, so no product feeds an adder in one cycle
+  logic signed [  SumW-1:0] term_q;
+  logic        [LogInW-1:0] square_q;
+  logic                     add_i_q;  // term_q and square_q hold the I terms of an entry
+  logic                     add_q_q;  // square_q holds the Q term of an entry
+
   // LOGARITHMS
 
   logic        [ LogInW-1:0] log_in;
@@ -253,23 +270,31 @@ module cbd_esn0 #(
       log_den_q  <= '0;
       esn0_q     <= '0;
       done_q     <= 1'b0;
+      term_q     <= '0;
+      square_q   <= '0;
+      add_i_q    <= 1'b0;
+      add_q_q    <= 1'b0;
     end else begin
-      done_q <= 1'b0;
+      done_q  <= 1'b0;
+      term_q  <= term;
+      square_q <= square;
+      add_i_q <= busy_q && sum_i_step;
+      add_q_q <= busy_q && sum_q_step;
 
       // The first symbol of a burst has no Q before it, which counts as zero
       if (write_pending_q) begin
         prev_q_q <= write_full_q ? ring_rdata.q : '0;
       end
 
-      if (start_i && !busy_q) begin
+      if (start_q && !busy_q) begin
         busy_q     <= 1'b1;
         step_q     <= '0;
-        ctx_q      <= start_ctx_i;
-        oldest_q   <= oldest_pos_i;
-        rotation_q <= rotation_i;
-        skewed_q   <= skewed_i;
-        qpsk_q     <= qpsk_i;
-        uw_q       <= uw_i;
+        ctx_q      <= start_ctx_q;
+        oldest_q   <= start_oldest_q;
+        rotation_q <= start_rotation_q;
+        skewed_q   <= start_skewed_q;
+        qpsk_q     <= start_qpsk_q;
+        uw_q       <= start_uw_q;
         sum_q      <= '0;
         energy_q   <= '0;
       end else if (busy_q) begin
@@ -282,17 +307,17 @@ module cbd_esn0 #(
             prev_q_q <= entry_q.q;
           end
         end
-        if (sum_i_step) begin
-          sum_q    <= sum_q + term;
-          energy_q <= energy_q + EnergyW'(square);
+        if (add_i_q) begin
+          sum_q    <= sum_q + term_q;
+          energy_q <= energy_q + EnergyW'(square_q);
         end
-        if (sum_q_step) begin
-          energy_q <= energy_q + EnergyW'(square);
+        if (add_q_q) begin
+          energy_q <= energy_q + EnergyW'(square_q);
         end
 
         // Result
-        if (step_q == StepSquare) begin
-          num_q <= square;
+        if (step_q == StepNum) begin
+          num_q <= square_q;
         end
         if (step_q == StepLogNum) begin
           log_num_q <= log_out;
@@ -310,7 +335,28 @@ module cbd_esn0 #(
     end
   end
 
-  assign busy_o = busy_q;
+  // Start arguments are taken in every cycle, and used only after a start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q          <= 1'b0;
+      start_ctx_q      <= '0;
+      start_oldest_q   <= '0;
+      start_rotation_q <= '0;
+      start_skewed_q   <= 1'b0;
+      start_qpsk_q     <= 1'b0;
+      start_uw_q       <= '0;
+    end else begin
+      start_q          <= start_i;
+      start_ctx_q      <= start_ctx_i;
+      start_oldest_q   <= oldest_pos_i;
+      start_rotation_q <= rotation_i;
+      start_skewed_q   <= skewed_i;
+      start_qpsk_q     <= qpsk_i;
+      start_uw_q       <= uw_i;
+    end
+  end
+
+  assign busy_o = busy_q || start_q;
   assign done_o = done_q;
   assign esn0_o = esn0_q;
 
@@ -324,7 +370,7 @@ module cbd_esn0 #(
   else $error("cbd_esn0: ring write during an estimate");
 
   start_while_busy_a :
-  assert property (!(start_i && busy_q))
+  assert property (!(start_i && (busy_q || start_q)))
   else $error("cbd_esn0: start during an estimate");
 
   write_back_to_back_a :
