@@ -194,6 +194,23 @@ module cbd_regs #(
 
   // DECODE
 
+  // The request is decoded in the setup phase and used from flops in the access phase, which
+  // APB4 allows because the request holds still between the two.
+  typedef struct packed {
+    logic [WordW-1:0] word;
+    logic             setting_hit;
+    logic [3:0]       setting_index;
+    logic             segment_hit;
+    logic [1:0]       segment_index;
+    logic [1:0]       segment_field;  // 0 low, 1 high, 2 config
+    logic             counter_hit;
+    logic [3:0]       counter_index;
+    logic             error;
+  } decode_t;
+
+  decode_t                          setup;
+  decode_t                          decode_q;
+
   logic                             access;
   logic                             write;
   logic                             read;
@@ -218,7 +235,7 @@ module cbd_regs #(
   logic                             wdata_config_ok;
 
   assign access = psel_i && penable_i && ready_q;
-  assign write = access && pwrite_i && !error;
+  assign write = access && pwrite_i && !decode_q.error;
   assign read = access && !pwrite_i;
   assign word = paddr_i[11:2];
 
@@ -271,31 +288,52 @@ module cbd_regs #(
 
   assign error = pwrite_i ? (!writable || pstrb_i != 4'hF || !value_ok) : !readable;
 
+  always_comb begin
+    setup               = '0;
+    setup.word          = word;
+    setup.setting_hit   = setting_hit;
+    setup.setting_index = setting_index;
+    setup.segment_hit   = segment_hit;
+    setup.segment_index = segment_index;
+    setup.segment_field = segment_field;
+    setup.counter_hit   = counter_hit;
+    setup.counter_index = counter_index;
+    setup.error         = error;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_q <= '0;
+    end else if (psel_i && !penable_i) begin
+      decode_q <= setup;
+    end
+  end
+
   // READ DATA
 
   always_comb begin
     read_data = '0;
-    if (setting_hit) begin
+    if (decode_q.setting_hit) begin
       for (int i = 0; i < NumSettings; i++) begin
-        if (setting_index == 4'(i)) read_data = settings_q[i];
+        if (decode_q.setting_index == 4'(i)) read_data = settings_q[i];
       end
-    end else if (segment_hit) begin
-      case (segment_field)
-        2'd0: read_data = 32'(shadow_q[segment_index].low);
-        2'd1: read_data = 32'(shadow_q[segment_index].high);
+    end else if (decode_q.segment_hit) begin
+      case (decode_q.segment_field)
+        2'd0: read_data = 32'(shadow_q[decode_q.segment_index].low);
+        2'd1: read_data = 32'(shadow_q[decode_q.segment_index].high);
         default: begin
-          read_data[0] = shadow_q[segment_index].enable;
-          read_data[2:1] = shadow_q[segment_index].mode;
-          read_data[3] = shadow_q[segment_index].rate;
-          read_data[16+:PayloadW] = shadow_q[segment_index].payload_len;
+          read_data[0] = shadow_q[decode_q.segment_index].enable;
+          read_data[2:1] = shadow_q[decode_q.segment_index].mode;
+          read_data[3] = shadow_q[decode_q.segment_index].rate;
+          read_data[16+:PayloadW] = shadow_q[decode_q.segment_index].payload_len;
         end
       endcase
-    end else if (counter_hit) begin
+    end else if (decode_q.counter_hit) begin
       for (int i = 0; i < NumCounters; i++) begin
-        if (counter_index == 4'(i)) read_data = counters_q[i];
+        if (decode_q.counter_index == 4'(i)) read_data = counters_q[i];
       end
     end else begin
-      case (word)
+      case (decode_q.word)
         AddrId: read_data = IdValue;
         AddrBuild: begin
           read_data[0] = Cfg.enable_qpsk;
@@ -316,16 +354,16 @@ module cbd_regs #(
   end
 
   assign pready_o  = ready_q;
-  assign prdata_o  = (read && !error) ? read_data : '0;
-  assign pslverr_o = access && error;
+  assign prdata_o  = (read && !decode_q.error) ? read_data : '0;
+  assign pslverr_o = access && decode_q.error;
 
   // WRITES
 
   logic seg_commit;
   logic cnt_clear;
 
-  assign seg_commit = write && (word == AddrSegCommit) && pwdata_i[0];
-  assign cnt_clear  = write && (word == AddrCntClear) && pwdata_i[0];
+  assign seg_commit = write && (decode_q.word == AddrSegCommit) && pwdata_i[0];
+  assign cnt_clear  = write && (decode_q.word == AddrCntClear) && pwdata_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -334,10 +372,10 @@ module cbd_regs #(
       irq_mask_q <= '0;
     end else begin
       ready_q <= 1'b1;
-      if (write && word == AddrCtrl) begin
+      if (write && decode_q.word == AddrCtrl) begin
         ctrl_q <= pwdata_i[1:0];
       end
-      if (write && word == AddrIrqMask) begin
+      if (write && decode_q.word == AddrIrqMask) begin
         irq_mask_q <= pwdata_i[IrqW-1:0];
       end
     end
@@ -347,7 +385,7 @@ module cbd_regs #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         settings_q[s] <= SettingReset[s];
-      end else if (write && setting_hit && setting_index == 4'(s)) begin
+      end else if (write && decode_q.setting_hit && decode_q.setting_index == 4'(s)) begin
         settings_q[s] <= pwdata_i & SettingMask[s];
       end
     end
@@ -369,15 +407,15 @@ module cbd_regs #(
         active_q[s].payload_len <= PayloadW'(MaxPayload);
       end
     end else begin
-      if (write && segment_hit) begin
-        case (segment_field)
-          2'd0: shadow_q[segment_index].low <= wdata_edge;
-          2'd1: shadow_q[segment_index].high <= wdata_edge;
+      if (write && decode_q.segment_hit) begin
+        case (decode_q.segment_field)
+          2'd0: shadow_q[decode_q.segment_index].low <= wdata_edge;
+          2'd1: shadow_q[decode_q.segment_index].high <= wdata_edge;
           default: begin
-            shadow_q[segment_index].enable      <= pwdata_i[0];
-            shadow_q[segment_index].mode        <= wdata_mode;
-            shadow_q[segment_index].rate        <= cbd_pkg::rate_e'(pwdata_i[3]);
-            shadow_q[segment_index].payload_len <= wdata_payload;
+            shadow_q[decode_q.segment_index].enable      <= pwdata_i[0];
+            shadow_q[decode_q.segment_index].mode        <= wdata_mode;
+            shadow_q[decode_q.segment_index].rate        <= cbd_pkg::rate_e'(pwdata_i[3]);
+            shadow_q[decode_q.segment_index].payload_len <= wdata_payload;
           end
         endcase
       end
@@ -396,7 +434,7 @@ module cbd_regs #(
   assign irq_events[1] = back_events_i.record && (back_events_i.status == cbd_pkg::StatusOverrun);
   assign irq_events[2] = back_events_i.record;
   assign irq_events[3] = front_events_i.scan_late;
-  assign irq_clear = (write && word == AddrIrqStatus) ? pwdata_i[IrqW-1:0] : '0;
+  assign irq_clear = (write && decode_q.word == AddrIrqStatus) ? pwdata_i[IrqW-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,11 +475,19 @@ module cbd_regs #(
     increments[CntFrames] = ExpiredW'(front_events_i.frame);
   end
 
-  // A clear in the same cycle as an event wins
+  // A clear in the same cycle as an event wins. Counters of single events form their next value
+  // ahead of the event, which only selects it, because record events arrive late in the cycle.
   for (genvar c = 0; c < NumCounters; c++) begin : g_counter
     logic [32:0] sum;
+    logic [31:0] next;
 
-    assign sum = {1'b0, counters_q[c]} + 33'(increments[c]);
+    if (c == CntExpired) begin : g_add
+      assign sum  = {1'b0, counters_q[c]} + 33'(increments[c]);
+      assign next = sum[32] ? '1 : sum[31:0];
+    end else begin : g_step
+      assign sum  = {1'b0, counters_q[c]} + 33'd1;
+      assign next = (increments[c][0] && !sum[32]) ? sum[31:0] : counters_q[c];
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -449,7 +495,7 @@ module cbd_regs #(
       end else if (cnt_clear) begin
         counters_q[c] <= '0;
       end else begin
-        counters_q[c] <= sum[32] ? '1 : sum[31:0];
+        counters_q[c] <= next;
       end
     end
   end
