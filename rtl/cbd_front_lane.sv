@@ -224,15 +224,31 @@ module cbd_front_lane #(
     end
   end
 
+  // Frequency updates are registered on arrival, because they come late in the cycle from the
+  // back. The context's next job starts long after, once the back has retired the current one.
+  logic              update_q;
+  freq_update_t      update_data_q;
   logic [PhaseW-1:0] updated_word;
 
-  assign updated_word = word_q[freq_update_data_i.ctx] + freq_update_data_i.delta;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= 1'b0;
+    end else begin
+      update_q <= freq_update_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    update_data_q <= freq_update_data_i;
+  end
+
+  assign updated_word = word_q[update_data_q.ctx] + update_data_q.delta;
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < Contexts; c++) begin
       if (start_init && job_ctx_i == ctx_t'(c)) begin
         word_q[c] <= job_freq_i;
-      end else if (freq_update_i && freq_update_data_i.ctx == ctx_t'(c)) begin
+      end else if (update_q && update_data_q.ctx == ctx_t'(c)) begin
         word_q[c] <= updated_word;
       end
     end
@@ -508,22 +524,45 @@ module cbd_front_lane #(
   acc_t sum_i;
   acc_t sum_q;
 
-  assign sum_i = (c_first_tap_q ? '0 : acc_i_q) + AccW'(product0_q);
-  assign sum_q = (c_first_tap_q ? '0 : acc_q_q) + AccW'(product1_q);
+  // The first tap loads the product, so the choice follows the adder and not the reverse
+  assign sum_i = acc_i_q + AccW'(product0_q);
+  assign sum_q = acc_q_q + AccW'(product1_q);
 
   always_ff @(posedge clk_i) begin
     if (c_decim_q) begin
-      acc_i_q <= sum_i;
-      acc_q_q <= sum_q;
+      acc_i_q <= c_first_tap_q ? AccW'(product0_q) : sum_i;
+      acc_q_q <= c_first_tap_q ? AccW'(product1_q) : sum_q;
     end
   end
 
+  // PIPELINE, STAGE R, BEATS
+
+  // A decimator output is rounded from the accumulator one cycle after its last tap, so the last
+  // sum and the rounding do not share a cycle. The accumulator holds that sum for the cycle,
+  // because a new output starts with its first tap and loads it no earlier than this cycle's end.
+  logic r_push_q;
+  logic r_token_q;
+  logic r_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_push_q <= 1'b0;
+    end else begin
+      r_push_q <= c_token_q || (c_decim_q && c_last_tap_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    r_token_q <= c_token_q;
+    r_last_q  <= c_token_q ? c_token_last_q : c_last_output_q;
+  end
+
   assign beat_reserve_o = start || (decim_issue && decim_tap == '0);
-  assign beat_push_o = c_token_q || (c_decim_q && c_last_tap_q);
-  assign beat_is_data_o = !c_token_q;
-  assign beat_last_o = c_token_q ? c_token_last_q : c_last_output_q;
-  assign beat_value_o.i = c_token_q ? '0 : round_decim(sum_i);
-  assign beat_value_o.q = c_token_q ? '0 : round_decim(sum_q);
+  assign beat_push_o = r_push_q;
+  assign beat_is_data_o = !r_token_q;
+  assign beat_last_o = r_last_q;
+  assign beat_value_o.i = r_token_q ? '0 : round_decim(acc_i_q);
+  assign beat_value_o.q = r_token_q ? '0 : round_decim(acc_q_q);
 
   // WORKING RAMS
 
@@ -593,18 +632,18 @@ module cbd_front_lane #(
   else $error("cbd_front_lane: two reservations in one cycle");
 
   init_and_update_a :
-  assert property (!(start_init && freq_update_i && freq_update_data_i.ctx == job_ctx_i))
+  assert property (!(start_init && update_q && update_data_q.ctx == job_ctx_i))
   else $error("cbd_front_lane: frequency update of context %0d in its init cycle", job_ctx_i);
 
   // The scheduler keeps one token per context in flight, so an update never meets its own
   // context's job before the mixer is done with the word.
   update_between_jobs_a :
-  assert property (freq_update_i && (state_q == LaneLoad || state_q == LaneMix) |->
-                   freq_update_data_i.ctx != ctx_q)
+  assert property (update_q && (state_q == LaneLoad || state_q == LaneMix) |->
+                   update_data_q.ctx != ctx_q)
   else $error("cbd_front_lane: frequency update of context %0d while its job mixes", ctx_q);
 
   update_at_start_a :
-  assert property (!(start_job && freq_update_i && freq_update_data_i.ctx == job_ctx_i))
+  assert property (!(start_job && update_q && update_data_q.ctx == job_ctx_i))
   else $error("cbd_front_lane: frequency update of context %0d as its job starts", job_ctx_i);
 `endif
 
