@@ -42,6 +42,7 @@ module cbd_sample_ring #(
   localparam int unsigned WordW = 32;
   localparam int unsigned FrameStepW = 7;  // a frame starts every 128 samples
   localparam int unsigned QLsb = 16;  // Q field of the input word
+  localparam int unsigned LowW = 16;  // low part of the sample count
 
   typedef enum logic {
     ClientScan  = 1'b0,
@@ -65,17 +66,31 @@ module cbd_sample_ring #(
   assign input_sample.i = s_axis_tdata_i[SampleW-1:0];
   assign input_sample.q = s_axis_tdata_i[QLsb+:SampleW];
 
+  // The count is kept in two parts. The high part steps on the sample after the one that fills
+  // the low part, as flagged one sample ahead, so the input valid only enables short sums.
+  logic [       LowW-1:0] count_low_q;
+  logic [CountW-LowW-1:0] count_high_q;
+  logic                   low_full_q;  // low part all ones
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      write_q <= 1'b0;
+      count_low_q  <= '0;
+      count_high_q <= '0;
+      low_full_q   <= 1'b0;
+      write_q      <= 1'b0;
     end else begin
       write_q <= accept;
       if (accept) begin
-        count_q <= count_q + 1'b1;
+        count_low_q <= count_low_q + 1'b1;
+        low_full_q  <= count_low_q == LowW'(2 ** LowW - 2);
+        if (low_full_q) begin
+          count_high_q <= count_high_q + 1'b1;
+        end
       end
     end
   end
+
+  assign count_q = {count_high_q, count_low_q};
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -113,7 +128,14 @@ module cbd_sample_ring #(
   assign grant_fetch = port_free && fetch_ready && (!scan_ready || priority_q == ClientFetch);
   assign read = grant_scan || grant_fetch;
   assign read_req = grant_fetch ? fetch_req_i : scan_req_i;
-  assign read_lapped = (read_req.index + CountW'(Depth)) < count_q;
+  // Lapped reads lie below the count less the depth, formed from the count alone and not after
+  // the grant
+  logic              count_past_depth;
+  logic [CountW-1:0] lap_limit;
+
+  assign count_past_depth = |count_q[CountW-1:AddrW];
+  assign lap_limit = count_q - CountW'(Depth);
+  assign read_lapped = count_past_depth && (read_req.index < lap_limit);
 
   assign scan_req_ready_o = grant_scan;
   assign fetch_req_ready_o = grant_fetch;
