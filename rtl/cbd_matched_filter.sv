@@ -88,6 +88,14 @@ module cbd_matched_filter #(
   logic signed [AccW-1:0] acc_i_q;
   logic signed [AccW-1:0] acc_q_q;
   logic fin_q;
+
+  // Products are registered before they are summed, because the shared multipliers of the back
+  // leave no time for the accumulator in the same cycle
+  logic                   prod_valid_q;
+  logic                   prod_first_q;
+  logic                   prod_last_q;
+  logic signed [AccW-1:0] prod_i_q;
+  logic signed [AccW-1:0] prod_q_q;
   logic [OutW-1:0] results_q;
 
   iq_t buffer_q[BufDepth];
@@ -194,6 +202,11 @@ module cbd_matched_filter #(
       acc_i_q      <= '0;
       acc_q_q      <= '0;
       fin_q        <= 1'b0;
+      prod_valid_q <= 1'b0;
+      prod_first_q <= 1'b0;
+      prod_last_q  <= 1'b0;
+      prod_i_q     <= '0;
+      prod_q_q     <= '0;
       results_q    <= '0;
     end else begin
       // Job start
@@ -257,12 +270,23 @@ module cbd_matched_filter #(
         end
       end
 
+      // Product stage
+      if (adv) begin
+        prod_valid_q <= op_valid_q;
+        if (op_valid_q) begin
+          prod_first_q <= op_first_q;
+          prod_last_q  <= op_last_q;
+          prod_i_q     <= AccW'(mul0_p_i);
+          prod_q_q     <= AccW'(mul1_p_i);
+        end
+      end
+
       // Accumulate stage
       fin_q <= 1'b0;
-      if (adv && op_valid_q) begin
-        acc_i_q <= op_first_q ? AccW'(mul0_p_i) : acc_i_q + AccW'(mul0_p_i);
-        acc_q_q <= op_first_q ? AccW'(mul1_p_i) : acc_q_q + AccW'(mul1_p_i);
-        fin_q   <= op_last_q;
+      if (adv && prod_valid_q) begin
+        acc_i_q <= prod_first_q ? prod_i_q : acc_i_q + prod_i_q;
+        acc_q_q <= prod_first_q ? prod_q_q : acc_q_q + prod_q_q;
+        fin_q   <= prod_last_q;
       end
       if (fin_q) begin
         results_q <= results_q + 1'b1;
