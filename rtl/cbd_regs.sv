@@ -178,19 +178,19 @@ module cbd_regs #(
 
   // STATE
 
-  logic                             ready_q;
-  logic           [            1:0] ctrl_q;
-  logic           [       IrqW-1:0] irq_status_q;
-  logic           [       IrqW-1:0] irq_mask_q;
-  logic           [           31:0] settings_q                                [NumSettings];
-  segment_t       [NumSegments-1:0] shadow_q;
-  segment_t       [NumSegments-1:0] active_q;
-  logic           [           31:0] counters_q                                [NumCounters];
-  logic           [           31:0] worst_catchup_q;
+  logic                       ready_q;
+  logic     [            1:0] ctrl_q;
+  logic     [       IrqW-1:0] irq_status_q;
+  logic     [       IrqW-1:0] irq_mask_q;
+  logic     [           31:0] settings_q      [NumSettings];
+  segment_t [NumSegments-1:0] shadow_q;
+  segment_t [NumSegments-1:0] active_q;
+  logic     [           31:0] counters_q      [NumCounters];
+  logic     [           31:0] worst_catchup_q;
 
-  logic           [            1:0] snap_ctrl_q;
-  logic           [           31:0] snap_settings_q                           [NumSettings];
-  segment_t       [NumSegments-1:0] snap_segments_q;
+  logic     [            1:0] snap_ctrl_q;
+  logic     [           31:0] snap_settings_q [NumSettings];
+  segment_t [NumSegments-1:0] snap_segments_q;
 
   // DECODE
 
@@ -208,31 +208,31 @@ module cbd_regs #(
     logic             error;
   } decode_t;
 
-  decode_t                          setup;
-  decode_t                          decode_q;
+  decode_t                       setup;
+  decode_t                       decode_q;
 
-  logic                             access;
-  logic                             write;
-  logic                             read;
-  logic           [      WordW-1:0] word;
-  logic                             setting_hit;
-  logic           [            3:0] setting_index;
-  logic                             segment_hit;
-  logic           [            1:0] segment_index;
-  logic           [            1:0] segment_field;  // 0 low, 1 high, 2 config
-  logic                             counter_hit;
-  logic           [            3:0] counter_index;
-  logic                             readable;
-  logic                             writable;
-  logic                             value_ok;
-  logic                             error;
-  logic           [           31:0] read_data;
+  logic                          access;
+  logic                          write;
+  logic                          read;
+  logic           [   WordW-1:0] word;
+  logic                          setting_hit;
+  logic           [         3:0] setting_index;
+  logic                          segment_hit;
+  logic           [         1:0] segment_index;
+  logic           [         1:0] segment_field;  // 0 low, 1 high, 2 config
+  logic                          counter_hit;
+  logic           [         3:0] counter_index;
+  logic                          readable;
+  logic                          writable;
+  logic                          value_ok;
+  logic                          error;
+  logic           [        31:0] read_data;
 
-  logic signed    [      ToneW-1:0] wdata_edge;
-  logic                             wdata_edge_ok;
-  cbd_pkg::mode_e                   wdata_mode;
-  logic           [   PayloadW-1:0] wdata_payload;
-  logic                             wdata_config_ok;
+  logic signed    [   ToneW-1:0] wdata_edge;
+  logic                          wdata_edge_ok;
+  cbd_pkg::mode_e                wdata_mode;
+  logic           [PayloadW-1:0] wdata_payload;
+  logic                          wdata_config_ok;
 
   assign access = psel_i && penable_i && ready_q;
   assign write = access && pwrite_i && !decode_q.error;
@@ -318,16 +318,20 @@ module cbd_regs #(
         if (decode_q.setting_index == 4'(i)) read_data = settings_q[i];
       end
     end else if (decode_q.segment_hit) begin
-      case (decode_q.segment_field)
-        2'd0: read_data = 32'(shadow_q[decode_q.segment_index].low);
-        2'd1: read_data = 32'(shadow_q[decode_q.segment_index].high);
-        default: begin
-          read_data[0] = shadow_q[decode_q.segment_index].enable;
-          read_data[2:1] = shadow_q[decode_q.segment_index].mode;
-          read_data[3] = shadow_q[decode_q.segment_index].rate;
-          read_data[16+:PayloadW] = shadow_q[decode_q.segment_index].payload_len;
+      for (int n = 0; n < NumSegments; n++) begin
+        if (decode_q.segment_index == 2'(n)) begin
+          case (decode_q.segment_field)
+            2'd0: read_data = 32'(shadow_q[n].low);
+            2'd1: read_data = 32'(shadow_q[n].high);
+            default: begin
+              read_data[0] = shadow_q[n].enable;
+              read_data[2:1] = shadow_q[n].mode;
+              read_data[3] = shadow_q[n].rate;
+              read_data[16+:PayloadW] = shadow_q[n].payload_len;
+            end
+          endcase
         end
-      endcase
+      end
     end else if (decode_q.counter_hit) begin
       for (int i = 0; i < NumCounters; i++) begin
         if (decode_q.counter_index == 4'(i)) read_data = counters_q[i];
@@ -407,17 +411,19 @@ module cbd_regs #(
         active_q[s].payload_len <= PayloadW'(MaxPayload);
       end
     end else begin
-      if (write && decode_q.segment_hit) begin
-        case (decode_q.segment_field)
-          2'd0: shadow_q[decode_q.segment_index].low <= wdata_edge;
-          2'd1: shadow_q[decode_q.segment_index].high <= wdata_edge;
-          default: begin
-            shadow_q[decode_q.segment_index].enable      <= pwdata_i[0];
-            shadow_q[decode_q.segment_index].mode        <= wdata_mode;
-            shadow_q[decode_q.segment_index].rate        <= cbd_pkg::rate_e'(pwdata_i[3]);
-            shadow_q[decode_q.segment_index].payload_len <= wdata_payload;
-          end
-        endcase
+      for (int n = 0; n < NumSegments; n++) begin
+        if (write && decode_q.segment_hit && decode_q.segment_index == 2'(n)) begin
+          case (decode_q.segment_field)
+            2'd0: shadow_q[n].low <= wdata_edge;
+            2'd1: shadow_q[n].high <= wdata_edge;
+            default: begin
+              shadow_q[n].enable      <= pwdata_i[0];
+              shadow_q[n].mode        <= wdata_mode;
+              shadow_q[n].rate        <= cbd_pkg::rate_e'(pwdata_i[3]);
+              shadow_q[n].payload_len <= wdata_payload;
+            end
+          endcase
+        end
       end
       if (seg_commit) begin
         active_q <= shadow_q;
@@ -547,15 +553,19 @@ module cbd_regs #(
   end
 
   // Per-rate basis of the burst settings. Mode, segment and payload length come from the
-  // allocator's segment lookup.
+  // allocator's segment lookup. Every setting is read at a constant index, so no read can pass the
+  // end of the 14-entry array.
+  logic [31:0] loop_setting[2][3];  // rate, then carrier acquisition, tracking and timing
+
+  assign loop_setting[0][0] = snap_settings_q[SetCarAcq2400];
+  assign loop_setting[0][1] = snap_settings_q[SetCarTrk2400];
+  assign loop_setting[0][2] = snap_settings_q[SetTim2400];
+  assign loop_setting[1][0] = snap_settings_q[SetCarAcq4800];
+  assign loop_setting[1][1] = snap_settings_q[SetCarTrk4800];
+  assign loop_setting[1][2] = snap_settings_q[SetTim4800];
+
   always_comb begin
     for (int r = 0; r < 2; r++) begin
-      setting_e car_acq;
-      setting_e car_trk;
-      setting_e timing;
-      car_acq = (r == 1) ? SetCarAcq4800 : SetCarAcq2400;
-      car_trk = (r == 1) ? SetCarTrk4800 : SetCarTrk2400;
-      timing = (r == 1) ? SetTim4800 : SetTim2400;
       burst_cfg_o[r] = '0;
       burst_cfg_o[r].rate = cbd_pkg::rate_e'(r);
       burst_cfg_o[r].uw = snap_settings_q[SetUw];
@@ -564,12 +574,12 @@ module cbd_regs #(
       burst_cfg_o[r].pilot_thr = snap_settings_q[SetSyncThr][15:8];
       burst_cfg_o[r].loss_thr = snap_settings_q[SetSyncThr][23:16];
       burst_cfg_o[r].uw_limit = snap_settings_q[SetUwLimit][11:0];
-      burst_cfg_o[r].loops.carrier_acq.kp = snap_settings_q[car_acq][15:0];
-      burst_cfg_o[r].loops.carrier_acq.ki = snap_settings_q[car_acq][31:16];
-      burst_cfg_o[r].loops.carrier_trk.kp = snap_settings_q[car_trk][15:0];
-      burst_cfg_o[r].loops.carrier_trk.ki = snap_settings_q[car_trk][31:16];
-      burst_cfg_o[r].loops.timing.kp = snap_settings_q[timing][15:0];
-      burst_cfg_o[r].loops.timing.ki = snap_settings_q[timing][31:16];
+      burst_cfg_o[r].loops.carrier_acq.kp = loop_setting[r][0][15:0];
+      burst_cfg_o[r].loops.carrier_acq.ki = loop_setting[r][0][31:16];
+      burst_cfg_o[r].loops.carrier_trk.kp = loop_setting[r][1][15:0];
+      burst_cfg_o[r].loops.carrier_trk.ki = loop_setting[r][1][31:16];
+      burst_cfg_o[r].loops.timing.kp = loop_setting[r][2][15:0];
+      burst_cfg_o[r].loops.timing.ki = loop_setting[r][2][31:16];
     end
   end
 
