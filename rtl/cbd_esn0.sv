@@ -211,10 +211,10 @@ module cbd_esn0 #(
   assign square = LogInW'(square_in * square_in);
 
   // Terms are registered and added one step later, so no product feeds an adder in one cycle
-  logic signed [  SumW-1:0] term_q;
-  logic        [LogInW-1:0] square_q;
-  logic                     add_i_q;  // term_q and square_q hold the I terms of an entry
-  logic                     add_q_q;  // square_q holds the Q term of an entry
+  logic signed [   SumW-1:0] term_q;
+  logic        [ LogInW-1:0] square_q;
+  logic                      add_i_q;  // term_q and square_q hold the I terms of an entry
+  logic                      add_q_q;  // square_q holds the Q term of an entry
 
   // LOGARITHMS
 
@@ -275,11 +275,11 @@ module cbd_esn0 #(
       add_i_q    <= 1'b0;
       add_q_q    <= 1'b0;
     end else begin
-      done_q  <= 1'b0;
-      term_q  <= term;
+      done_q   <= 1'b0;
+      term_q   <= term;
       square_q <= square;
-      add_i_q <= busy_q && sum_i_step;
-      add_q_q <= busy_q && sum_q_step;
+      add_i_q  <= busy_q && sum_i_step;
+      add_q_q  <= busy_q && sum_q_step;
 
       // The first symbol of a burst has no Q before it, which counts as zero
       if (write_pending_q) begin

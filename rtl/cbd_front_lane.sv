@@ -226,9 +226,9 @@ module cbd_front_lane #(
 
   // Frequency updates are registered on arrival, because they come late in the cycle from the
   // back. The context's next job starts long after, once the back has retired the current one.
-  logic              update_q;
-  freq_update_t      update_data_q;
-  logic [PhaseW-1:0] updated_word;
+  logic                      update_q;
+  freq_update_t              update_data_q;
+  logic         [PhaseW-1:0] updated_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

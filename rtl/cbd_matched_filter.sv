@@ -91,9 +91,9 @@ module cbd_matched_filter #(
 
   // Products are registered before they are summed, because the shared multipliers of the back
   // leave no time for the accumulator in the same cycle
-  logic                   prod_valid_q;
-  logic                   prod_first_q;
-  logic                   prod_last_q;
+  logic prod_valid_q;
+  logic prod_first_q;
+  logic prod_last_q;
   logic signed [AccW-1:0] prod_i_q;
   logic signed [AccW-1:0] prod_q_q;
   logic [OutW-1:0] results_q;
