@@ -33,6 +33,22 @@ $(foreach test,$(TB_TESTS) $(TB_KNOWN_ISSUES),$(eval $(call tb_test_rule,$(test)
 TESTS += $(addprefix test-top-,$(TB_TESTS))
 KNOWN_ISSUES += $(addprefix test-top-,$(TB_KNOWN_ISSUES))
 
+# Tests on the PDK's SRAM macro models. Only there do the two-port RAMs leave a read of the
+# address being written undefined and check for it, so these runs catch such collisions.
+TB_MACRO_TESTS := modes-4800 modes-2400 capacity
+
+define tb_macro_rule
+.PHONY: test-top-macros-$(1)
+test-top-macros-$(1): tb-dut
+	@mkdir -p $$(TB_OUT)
+	$$(SIM_RUN) +define+CBD_SRAM_MACROS $$(SIM_SRAM_MODELS) $$(TB_SIM_ARGS) +TEST=$(subst -,_,$(1)) \
+		+SEED_NAME=top_$(subst -,_,$(1)) 2>&1 | tee $$(TB_OUT)/macros-$(1).log
+endef
+
+$(foreach test,$(TB_MACRO_TESTS),$(eval $(call tb_macro_rule,$(test))))
+
+TESTS += $(addprefix test-top-macros-,$(TB_MACRO_TESTS))
+
 .PHONY: tb-dut tb-verilator tb-verilator-run
 
 # The testbench needs the integrated top level, so a missing one fails the test
