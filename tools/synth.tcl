@@ -65,5 +65,6 @@ report_memories > $opt(out)/memories.rpt
 report_estimate > $opt(out)/estimate.rpt
 report_checks -path_count 1000000 -slack_max 0 -format end > $opt(out)/endpoints.rpt
 report_checks -path_count 1000000 -slack_max 0 > $opt(out)/paths.rpt
+write_register_record -flat $opt(out)/registers.tsv
 write_netlist $opt(out)/$opt(top).v
 write_netlist -flat -paths $opt(out)/$opt(top)_flat.v

@@ -205,6 +205,34 @@ def parse_memories(path, top):
     return memories
 
 
+# REGISTER RECORD
+
+def parse_registers(path, top):
+    """Flop bits of each register of the source, as {(unit, register): bits}."""
+    fates = {"kept", "merged", "copied", "removed", "moved", "made", "unknown"}
+    registers = defaultdict(int)
+    header_seen = False
+    for number, line in enumerate(read_lines(path), 1):
+        if not line.strip() or line.startswith("# generated-by: "):
+            continue
+        fields = line.split("\t")
+        if not header_seen:
+            header_seen = True
+            if fields[0].lower().startswith(("source", "name", "#")):
+                continue
+        if len(fields) < 5 or fields[1] not in fates:
+            raise ReportError(f"{path}:{number}: unknown line: {line}")
+        name, fate, instance = fields[0], fields[1], fields[2]
+        if fate in ("merged", "removed") or instance == "-":
+            continue
+        base = re.sub(r"(\[[^\]]*\])+$", "", name)
+        unit = unit_of_path(base, top)
+        registers[(unit, base)] += 1
+    if not header_seen:
+        raise ReportError(f"{path}: empty register record")
+    return registers
+
+
 # ESTIMATE OF THE LAYOUT
 
 def parse_estimate(log_path):
@@ -241,6 +269,7 @@ def summarize(args):
     memories = parse_memories(out / "memories.rpt", args.top)
     estimate = parse_estimate(args.log)
     paths = parse_paths(out / "paths.rpt", args.top, flops)
+    registers = parse_registers(out / "registers.tsv", args.top)
 
     worst = float(results["worst_slack"])
     if (worst < 0) != bool(endpoints):
@@ -272,6 +301,9 @@ def summarize(args):
     total_flops = sum(record["flops"] for record in units.values())
     if total_flops != int(results["registers"]):
         raise ReportError(f"flops by unit add up to {total_flops}, results give {results['registers']}")
+    if sum(registers.values()) != total_flops:
+        raise ReportError(f"the register record holds {sum(registers.values())} flops, "
+                          f"the cells give {total_flops}")
 
     lines = []
     lines.append(f"Synthesis of {args.top}, corner {args.corner}")
@@ -297,6 +329,15 @@ def summarize(args):
     for unit, cell, count, area in sorted(macros):
         lines.append(f"{unit:<18} {cell:<36} {count:6d} {area:12.1f}")
     lines.append(f"{'total':<18} {'':<36} {sum(m[2] for m in macros):6d} {sum(m[3] for m in macros):12.1f}")
+    lines.append("")
+    lines.append(f"WIDEST REGISTERS BY UNIT (flop bits, {args.registers_per_unit} a unit)")
+    lines.append(f"{'unit':<18} {'bits':>6}  register")
+    by_unit = defaultdict(list)
+    for (unit, name), bits in registers.items():
+        by_unit[unit].append((bits, name))
+    for unit in sorted(by_unit):
+        for bits, name in sorted(by_unit[unit], reverse=True)[:args.registers_per_unit]:
+            lines.append(f"{unit:<18} {bits:6d}  {name}")
     lines.append("")
     lines.append("ARRAYS IN FLOPS")
     lines.append(f"{'unit':<18} {'array':<48} {'words':>6} {'bits':>5} {'total':>7}")
@@ -332,6 +373,7 @@ def main():
     parser.add_argument("--corner", required=True)
     parser.add_argument("--macro-prefix", default="RM_IHPSG13_")
     parser.add_argument("--paths-per-unit", type=int, default=5)
+    parser.add_argument("--registers-per-unit", type=int, default=8)
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
     try:
