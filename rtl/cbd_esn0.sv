@@ -51,15 +51,15 @@ module cbd_esn0 #(
   localparam int unsigned StepW = 7;
 
   // Sequence steps: reads on even steps 0 to 62, each entry registered on the next step, its
-  // terms formed over the two after it and added one step later, then the square of Sa, the
-  // logarithms and the result
+  // terms formed over the two after it in a two-stage pipeline and added two steps later, then
+  // the square of Sa through the same pipeline, the logarithms and the result
   localparam logic [StepW-1:0] StepReadEnd = StepW'(2 * UwLen);
   localparam logic [StepW-1:0] StepLastSum = StepReadEnd + 1;
-  localparam logic [StepW-1:0] StepSquare = StepLastSum + 1;
-  localparam logic [StepW-1:0] StepNum = StepLastSum + 2;
-  localparam logic [StepW-1:0] StepLogNum = StepLastSum + 3;
-  localparam logic [StepW-1:0] StepLogDen = StepLastSum + 4;
-  localparam logic [StepW-1:0] StepResult = StepLastSum + 5;
+  localparam logic [StepW-1:0] StepSquare = StepLastSum + 2;
+  localparam logic [StepW-1:0] StepNum = StepLastSum + 4;
+  localparam logic [StepW-1:0] StepLogNum = StepLastSum + 5;
+  localparam logic [StepW-1:0] StepLogDen = StepLastSum + 6;
+  localparam logic [StepW-1:0] StepResult = StepLastSum + 7;
 
   if (!Cfg.enable_esn0) begin : g_build_error
     $error("cbd_esn0: instantiated in a build without the estimator");
@@ -158,6 +158,7 @@ module cbd_esn0 #(
   logic signed [   RotW-1:0] rot_q;
   logic signed [  ProjW-1:0] proj;
   logic signed [  ProjW-1:0] signed_proj;
+  logic signed [  ProjW-1:0] proj_q;
   logic signed [ScaledW-1:0] scaled;
   logic signed [   SumW-1:0] term;  // p(i)
   logic                      weight_negative;
@@ -189,13 +190,14 @@ module cbd_esn0 #(
   assign weight_negative = uw_q[PosW'(UwLen-1)-sum_entry];
   assign proj = qpsk_q ? ProjW'(rot_i) + ProjW'(rot_q) : ProjW'(rot_i);
   assign signed_proj = weight_negative ? -proj : proj;
-  assign scaled = ScaledW'(signed_proj) * ScaledW'(Scale);
-  assign term = qpsk_q ? SumW'(scaled >>> 8) : SumW'(signed_proj);
+  assign scaled = ScaledW'(proj_q) * ScaledW'(Scale);
+  assign term = qpsk_q ? SumW'(scaled >>> 8) : SumW'(proj_q);
 
   // SQUARER
 
   // One squarer serves I and Q of the registered pair in turn, and Sa last
   logic signed [  SumW-1:0] square_in;
+  logic signed [  SumW-1:0] square_in_q;
   logic        [LogInW-1:0] square;
 
   always_comb begin
@@ -208,11 +210,14 @@ module cbd_esn0 #(
     end
   end
 
-  assign square = LogInW'(square_in * square_in);
+  assign square = LogInW'(square_in_q * square_in_q);
 
-  // Terms are registered and added one step later, so no product feeds an adder in one cycle
+  // Operands are registered before the products and products before the sums, so no product
+  // shares a cycle with a selection or an adder
   logic signed [   SumW-1:0] term_q;
   logic        [ LogInW-1:0] square_q;
+  logic                      form_i_q;  // proj_q and square_in_q hold the I operands of an entry
+  logic                      form_q_q;  // square_in_q holds the Q operand of an entry
   logic                      add_i_q;  // term_q and square_q hold the I terms of an entry
   logic                      add_q_q;  // square_q holds the Q term of an entry
 
@@ -221,6 +226,7 @@ module cbd_esn0 #(
   logic        [ LogInW-1:0] log_in;
   logic        [   LogW-1:0] log_out;
   logic signed [EnergyW+5:0] den_full;  // 32 E - Sa^2
+  logic signed [EnergyW+5:0] den_full_q;
   logic signed [  DiffW-1:0] log_diff;
   logic signed [    DbW-1:0] db_scaled;
   logic signed [    DbW-1:0] db_rounded;
@@ -234,7 +240,7 @@ module cbd_esn0 #(
       .log_o(log_out)
   );
 
-  assign den_full   = $signed({1'b0, energy_q, 5'b0}) - $signed(num_q);
+  assign den_full   = $signed({1'b0, energy_q, 5'b0}) - $signed(square_q);
   assign log_diff   = $signed({1'b0, log_num_q}) - $signed({1'b0, log_den_q});
   assign db_scaled  = DbW'(log_diff) * DbW'(DbScale);
   assign db_rounded = (db_scaled + DbW'(2 ** (DbShift - 1))) >>> DbShift;
@@ -252,34 +258,43 @@ module cbd_esn0 #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q     <= 1'b0;
-      step_q     <= '0;
-      ctx_q      <= '0;
-      oldest_q   <= '0;
-      rotation_q <= '0;
-      skewed_q   <= 1'b0;
-      prev_q_q   <= '0;
-      qpsk_q     <= 1'b0;
-      uw_q       <= '0;
-      sum_q      <= '0;
-      energy_q   <= '0;
-      entry_q    <= '0;
-      num_q      <= '0;
-      den_q      <= '0;
-      log_num_q  <= '0;
-      log_den_q  <= '0;
-      esn0_q     <= '0;
-      done_q     <= 1'b0;
-      term_q     <= '0;
-      square_q   <= '0;
-      add_i_q    <= 1'b0;
-      add_q_q    <= 1'b0;
+      busy_q      <= 1'b0;
+      step_q      <= '0;
+      ctx_q       <= '0;
+      oldest_q    <= '0;
+      rotation_q  <= '0;
+      skewed_q    <= 1'b0;
+      prev_q_q    <= '0;
+      qpsk_q      <= 1'b0;
+      uw_q        <= '0;
+      sum_q       <= '0;
+      energy_q    <= '0;
+      entry_q     <= '0;
+      num_q       <= '0;
+      den_q       <= '0;
+      log_num_q   <= '0;
+      log_den_q   <= '0;
+      esn0_q      <= '0;
+      done_q      <= 1'b0;
+      proj_q      <= '0;
+      square_in_q <= '0;
+      term_q      <= '0;
+      square_q    <= '0;
+      form_i_q    <= 1'b0;
+      form_q_q    <= 1'b0;
+      add_i_q     <= 1'b0;
+      add_q_q     <= 1'b0;
+      den_full_q  <= '0;
     end else begin
-      done_q   <= 1'b0;
-      term_q   <= term;
-      square_q <= square;
-      add_i_q  <= busy_q && sum_i_step;
-      add_q_q  <= busy_q && sum_q_step;
+      done_q      <= 1'b0;
+      proj_q      <= signed_proj;
+      square_in_q <= square_in;
+      term_q      <= term;
+      square_q    <= square;
+      form_i_q    <= busy_q && sum_i_step;
+      form_q_q    <= busy_q && sum_q_step;
+      add_i_q     <= form_i_q;
+      add_q_q     <= form_q_q;
 
       // The first symbol of a burst has no Q before it, which counts as zero
       if (write_pending_q) begin
@@ -317,11 +332,12 @@ module cbd_esn0 #(
 
         // Result
         if (step_q == StepNum) begin
-          num_q <= square_q;
+          num_q      <= square_q;
+          den_full_q <= den_full;
         end
         if (step_q == StepLogNum) begin
           log_num_q <= log_out;
-          den_q     <= (den_full > 0) ? den_full : LogInW'(1);
+          den_q     <= (den_full_q > 0) ? LogInW'(den_full_q) : LogInW'(1);
         end
         if (step_q == StepLogDen) begin
           log_den_q <= log_out;
