@@ -225,31 +225,38 @@ module cbd_front_lane #(
   end
 
   // Frequency updates are registered on arrival, because they come late in the cycle from the
-  // back. The context's next job starts long after, once the back has retired the current one.
+  // back, and the word they change is read a cycle before it is written back. The context's next
+  // job starts long after, once the back has retired the current one.
   logic                      update_q;
   freq_update_t              update_data_q;
-  logic         [PhaseW-1:0] updated_word;
+  logic                      add_q;
+  logic         [  CtxW-1:0] add_ctx_q;
+  logic         [PhaseW-1:0] add_word_q;
+  logic         [PhaseW-1:0] add_delta_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_q <= 1'b0;
+      add_q    <= 1'b0;
     end else begin
       update_q <= freq_update_i;
+      add_q    <= update_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     update_data_q <= freq_update_data_i;
+    add_ctx_q     <= update_data_q.ctx;
+    add_word_q    <= word_q[update_data_q.ctx];
+    add_delta_q   <= update_data_q.delta;
   end
-
-  assign updated_word = word_q[update_data_q.ctx] + update_data_q.delta;
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < Contexts; c++) begin
       if (start_init && job_ctx_i == ctx_t'(c)) begin
         word_q[c] <= job_freq_i;
-      end else if (update_q && update_data_q.ctx == ctx_t'(c)) begin
-        word_q[c] <= updated_word;
+      end else if (add_q && add_ctx_q == ctx_t'(c)) begin
+        word_q[c] <= add_word_q + add_delta_q;
       end
     end
   end
@@ -632,18 +639,20 @@ module cbd_front_lane #(
   else $error("cbd_front_lane: two reservations in one cycle");
 
   init_and_update_a :
-  assert property (!(start_init && update_q && update_data_q.ctx == job_ctx_i))
+  assert property (!(start_init && ((update_q && update_data_q.ctx == job_ctx_i) ||
+                                    (add_q && add_ctx_q == job_ctx_i))))
   else $error("cbd_front_lane: frequency update of context %0d in its init cycle", job_ctx_i);
 
   // The scheduler keeps one token per context in flight, so an update never meets its own
   // context's job before the mixer is done with the word.
   update_between_jobs_a :
-  assert property (update_q && (state_q == LaneLoad || state_q == LaneMix) |->
-                   update_data_q.ctx != ctx_q)
+  assert property (state_q == LaneLoad || state_q == LaneMix |->
+                   !(update_q && update_data_q.ctx == ctx_q) && !(add_q && add_ctx_q == ctx_q))
   else $error("cbd_front_lane: frequency update of context %0d while its job mixes", ctx_q);
 
   update_at_start_a :
-  assert property (!(start_job && update_q && update_data_q.ctx == job_ctx_i))
+  assert property (!(start_job && ((update_q && update_data_q.ctx == job_ctx_i) ||
+                                   (add_q && add_ctx_q == job_ctx_i))))
   else $error("cbd_front_lane: frequency update of context %0d as its job starts", job_ctx_i);
 `endif
 
