@@ -56,9 +56,9 @@ set_output_delay -min -0.10 -clock clk [get_ports irq_o]
 # The reset port only clears the two flops of the synchronizer, which releases it on the clock.
 set_false_path -from [get_ports rst_ni]
 
-# Before placement we time data pins only. The synchronized reset reaches every flop's clear pin
-# unbuffered until the layout builds its tree, so recovery and removal checks are cut here. The
-# layout flow sets cbd_reset_tree_built to time them again.
+# Before placement only data pins are timed. The synchronized reset reaches every flop's clear
+# pin unbuffered until the layout builds its tree, so recovery and removal checks are cut here.
+# Set cbd_reset_tree_built to 1 before this file is read to time them once the tree exists.
 if {![info exists cbd_reset_tree_built] || !$cbd_reset_tree_built} {
   set_false_path -to [get_pins -hierarchical */RESET_B]
 }
