@@ -337,7 +337,7 @@ module cbd_esn0 #(
         end
         if (step_q == StepLogNum) begin
           log_num_q <= log_out;
-          den_q     <= (den_full_q > 0) ? LogInW'(den_full_q) : LogInW'(1);
+          den_q     <= (den_full_q > 0) ? den_full_q : LogInW'(1);
         end
         if (step_q == StepLogDen) begin
           log_den_q <= log_out;
