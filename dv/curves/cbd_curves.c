@@ -15,6 +15,8 @@
 #define JOB 64
 #define MAX_SYMBOLS 4096
 #define MAX_JOBS 4096
+#define MAX_BURST 2352
+#define MAX_PAYLOAD 2048
 
 /* Noise rms of the curve runs and of the high-SNR decode runs, LSB */
 #define CURVE_SIGMA 256.0
@@ -87,6 +89,11 @@ typedef struct burst_result {
   double phase_sum;
   double phase_sumsq;
   long phase_count;
+  int alignment;
+  int burst_symbols;
+  unsigned char soft[MAX_PAYLOAD];
+  signed char sent_i[MAX_BURST]; /* transmitted symbols from the preamble on, +-1 */
+  signed char sent_q[MAX_BURST];
 } burst_result;
 
 typedef struct symbol_obs {
@@ -145,6 +152,46 @@ static int nibble(int value) {
 
 static double wrap_turn(double x) {
   return x - floor(x + 0.5);
+}
+
+/* Transmitted symbol signs as the channel builds the burst */
+static void fill_sent(burst_result *out, int h, int mode) {
+  int k = 0, payload = cbd_chan_burst_nbits(h, 0) / (mode == MODE_BPSK ? 1 : 2);
+  unsigned uw = CBD_CHAN_UW_DEFAULT, pilot = CBD_CHAN_PILOT_DEFAULT;
+
+  for (int n = 0; n < 128; n++, k++) {
+    out->sent_i[k] = 1;
+    out->sent_q[k] = mode != MODE_BPSK;
+  }
+  for (int n = 0; n < 32; n++, k++) {
+    out->sent_i[k] = (n & 1) ? 1 : -1;
+    out->sent_q[k] = mode == MODE_OQPSK ? 1 : mode == MODE_QPSK ? out->sent_i[k] : 0;
+  }
+  for (int n = 0; n < 32; n++, k++) {
+    out->sent_i[k] = (uw >> (31 - n)) & 1 ? -1 : 1;
+    out->sent_q[k] = mode == MODE_BPSK ? 0 : out->sent_i[k];
+  }
+  for (int n = 0; n < payload; n++) {
+    if (n && n % 256 == 0) {
+      for (int p = 0; p < 16; p++, k++) {
+        out->sent_i[k] = (pilot >> (15 - p)) & 1 ? -1 : 1;
+        out->sent_q[k] = mode == MODE_BPSK ? 0 : out->sent_i[k];
+      }
+    }
+    if (mode == MODE_BPSK) {
+      out->sent_i[k] = cbd_chan_burst_bit(h, 0, n) ? -1 : 1;
+      out->sent_q[k] = 0;
+    } else {
+      out->sent_i[k] = cbd_chan_burst_bit(h, 0, 2 * n) ? -1 : 1;
+      out->sent_q[k] = cbd_chan_burst_bit(h, 0, 2 * n + 1) ? -1 : 1;
+    }
+    k++;
+  }
+  if (k != cbd_chan_burst_nsym(h, 0)) {
+    fprintf(stderr, "cbd_curves: %d symbols built against %d sent\n", k, cbd_chan_burst_nsym(h, 0));
+    exit(2);
+  }
+  out->burst_symbols = k;
 }
 
 static symbol_obs symbols_seen[MAX_SYMBOLS];
@@ -238,6 +285,7 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
     if (!detect(spec, &wave, &s0, &word)) {
       int h = open_channel(spec, &wave);
       out->bits = cbd_chan_burst_nbits(h, 0);
+      out->status = -1;
       cbd_chan_free(h);
       out->errors = out->bits / 2;
       out->bit_errors_exact = (long)out->bits;
@@ -318,6 +366,9 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
   out->slips = cbd_demod_slips(d);
   cbd_demod_header(d, out->header);
   out->locked = lock_index >= 0;
+  out->alignment = alignment;
+  for (int n = 0; n < out->symbols && n < MAX_PAYLOAD; n++) out->soft[n] = (unsigned char)cbd_demod_soft(d, n);
+  fill_sent(out, h, spec->mode);
 
   /* lock position */
   if (out->locked) {
@@ -412,134 +463,305 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
   cbd_chan_free(h);
 }
 
+/* FAILED BURSTS */
+
+/* A record symbol is matched against a transmitted component by arm: component m of the burst is
+   symbol m / arms, I for even m and Q for odd m (BPSK has I only). A mapping takes record arm a of
+   the symbol at burst position p from component arms * p + a + shift, times sign. For OQPSK a shift
+   of one component is half a symbol. */
+
+#define WINDOW 32
+#define MAX_SHIFT 3 /* symbols */
+#define FROM_LOCK 4 /* an error run starting this early is put down to the lock */
+
+typedef struct mapping {
+  int shift[2];
+  int sign[2];
+} mapping;
+
+typedef struct verdict {
+  int failed;
+  int corrupt;      /* status OK with more than 10% of the bits wrong */
+  int right_place;  /* locked within a quarter symbol with the payload the right way round */
+  const char *kind; /* class */
+  const char *cause;
+  int onset;        /* first data symbol in error, -1 for none */
+  char evidence[400];
+} verdict;
+
+static const char *const STATUS_NAME[] = {"OK", "LOST", "NO_UW", "OVERRUN"};
+
+static int arms_of(int mode) {
+  return mode == MODE_BPSK ? 1 : 2;
+}
+
+static int data_position(int n) {
+  return 192 + n + 16 * (n / 256);
+}
+
+static int sent_component(const burst_result *r, int arms, long m) {
+  long p = m >= 0 ? m / arms : -1;
+  if (p < 0 || p >= r->burst_symbols) return 0;
+  return (m % arms) ? r->sent_q[p] : r->sent_i[p];
+}
+
+static int record_component(const burst_result *r, int n, int arm) {
+  int byte = r->soft[n];
+  return nibble(arm ? byte >> 4 : byte & 0xF) < 0 ? -1 : 1;
+}
+
+/* Record components from first to last - 1 that disagree with the mapping in arm a */
+static int mismatches(const burst_result *r, int arms, int arm, int shift, int sign, int first, int last) {
+  int count = 0;
+  for (int n = first; n < last; n++) {
+    long m = (long)arms * data_position(n) + arm + shift;
+    count += record_component(r, n, arm) != sign * sent_component(r, arms, m);
+  }
+  return count;
+}
+
+/* Best mapping of each arm over a range of the record, identity first on a tie */
+static int best_mapping(const burst_result *r, int arms, int centre, int first, int last, mapping *best) {
+  int total = 0;
+  for (int arm = 0; arm < arms; arm++) {
+    int limit = arms * MAX_SHIFT, least = -1;
+    for (int k = 0; k <= 2 * limit; k++) {
+      int shift = centre + (k + 1) / 2 * (k % 2 ? 1 : -1);
+      for (int sign = 1; sign >= -1; sign -= 2) {
+        int count = mismatches(r, arms, arm, shift, sign, first, last);
+        if (least < 0 || count < least) {
+          least = count;
+          best->shift[arm] = shift;
+          best->sign[arm] = sign;
+        }
+      }
+    }
+    total += least;
+  }
+  return total;
+}
+
+static int mapping_errors(const burst_result *r, int arms, const mapping *map, int first, int last) {
+  int total = 0;
+  for (int arm = 0; arm < arms; arm++)
+    total += mismatches(r, arms, arm, map->shift[arm], map->sign[arm], first, last);
+  return total;
+}
+
+/* Shift of the mapping in symbols, zero for a pure rotation */
+static double mapping_delay(const mapping *map, int arms) {
+  return arms == 1 ? map->shift[0] : (map->shift[0] + map->shift[1]) / 4.0;
+}
+
+static void describe_mapping(const mapping *map, int arms, char *text, size_t size) {
+  static const char *const ARM[2] = {"I", "Q"};
+  size_t used = 0;
+  for (int arm = 0; arm < arms; arm++) {
+    int source = arm + map->shift[arm];
+    int from = ((source % arms) + arms) % arms;
+    int offset = (source - from) / arms;
+    used += (size_t)snprintf(text + used, size - used, "%s%s=%sT%s[n%+d]", arm ? "," : "", ARM[arm],
+                             map->sign[arm] > 0 ? "+" : "-", ARM[from], offset);
+    if (used >= size) break;
+  }
+}
+
+static void classify(const burst_spec *spec, const burst_result *r, verdict *v) {
+  int arms = arms_of(spec->mode);
+  int count = r->symbols < MAX_PAYLOAD ? r->symbols : MAX_PAYLOAD;
+  int windows = (count + WINDOW - 1) / WINDOW;
+  double sps = FS / spec->baud;
+  mapping identity = {{0, 0}, {1, 1}}, first_map = identity;
+  int first_bad = -1, first_explained = -1, runs = 0, previous_bad = 0, run_end = -1;
+  int first_errors = 0, first_total = 0, map_errors = 0;
+  char text[48] = "none", context[160];
+
+  memset(v, 0, sizeof *v);
+  v->onset = -1;
+  v->kind = "none";
+  v->cause = "none";
+
+  /* error runs, window by window */
+  for (int w = 0; w < windows; w++) {
+    int first = w * WINDOW, last = first + WINDOW < count ? first + WINDOW : count;
+    int total = arms * (last - first);
+    mapping best;
+    if (last - first < 8) break;
+    int errors = mapping_errors(r, arms, &identity, first, last);
+    if (4 * errors <= total) {
+      if (first_bad >= 0 && run_end < 0) run_end = first;
+      previous_bad = 0;
+      continue;
+    }
+    runs += !previous_bad;
+    previous_bad = 1;
+    if (first_bad < 0) {
+      first_bad = w;
+      first_errors = errors;
+      first_total = total;
+    }
+    if (first_explained < 0 && run_end < 0 && 8 * best_mapping(r, arms, 0, first, last, &best) <= total) {
+      first_explained = w;
+      first_map = best;
+      map_errors = mapping_errors(r, arms, &best, first, last);
+    }
+  }
+
+  /* onset refined to the symbol */
+  if (first_bad >= 0) {
+    int low = first_bad > 0 ? (first_bad - 1) * WINDOW : 0;
+    int high = (first_bad + 1) * WINDOW < count ? (first_bad + 1) * WINDOW : count;
+    int best_score = -1;
+    const mapping *after = first_explained >= 0 ? &first_map : NULL;
+    for (int n0 = low; n0 <= high; n0++) {
+      int score = arms * (n0 - low) - mapping_errors(r, arms, &identity, low, n0);
+      if (after) score += arms * (high - n0) - mapping_errors(r, arms, after, n0, high);
+      else score += mapping_errors(r, arms, &identity, n0, high);
+      if (score > best_score) {
+        best_score = score;
+        v->onset = n0;
+      }
+    }
+  }
+  int from_lock = first_bad >= 0 && v->onset < FROM_LOCK;
+  if (first_explained >= 0) describe_mapping(&first_map, arms, text, sizeof text);
+
+  double delay = first_explained >= 0 ? mapping_delay(&first_map, arms) : 0.0;
+  const char *explained = first_explained < 0 ? "unexplained" : delay != 0.0 ? "timing-slip" : "carrier-slip";
+  double ts_symbols = r->ts_error / sps;
+  int wrong_place = r->locked && fabs(r->ts_error) >= sps;
+
+  v->corrupt = r->detected && r->status == 0 && r->bit_errors_exact * 10 > (long)r->bits;
+  v->right_place = r->locked && fabs(r->ts_error) < sps / 4 && !from_lock;
+
+  snprintf(context, sizeof context, "status %s, %d of %d symbols, %ld bit errors, ts %+.2f sym, rotation %d, "
+           "alignment %d, slips %d",
+           r->detected ? STATUS_NAME[r->status & 3] : "none", r->symbols, spec->payload, r->bit_errors_exact,
+           ts_symbols, (r->header[1] >> 24) & 3, r->alignment, r->slips);
+
+  /* the first thing to go wrong, then LOST on top of it */
+  const char *root = "none";
+  char story[300] = "";
+  if (wrong_place) {
+    int last = count < 2 * WINDOW ? count : 2 * WINDOW;
+    mapping moved;
+    root = "wrong-position";
+    v->onset = 0;
+    strcpy(text, "none");
+    if (last > 0 && 8 * best_mapping(r, arms, arms * (int)lround(ts_symbols), 0, last, &moved) <= arms * last)
+      describe_mapping(&moved, arms, text, sizeof text);
+    snprintf(story, sizeof story, "UW taken %+.2f symbols from the truth, payload %s", ts_symbols, text);
+  } else if (from_lock) {
+    root = first_explained < 0 ? "unexplained" : fabs(delay) >= 1.0 ? "wrong-position" : "wrong-rotation";
+    snprintf(story, sizeof story, "payload wrong from data symbol %d (%d of %d components as sent in the first "
+             "window), explained by %s (%d wrong)", v->onset, first_errors, first_total, text, map_errors);
+  } else if (first_bad >= 0) {
+    root = explained;
+    snprintf(story, sizeof story, "errors from data symbol %d (burst symbol %d), %d of %d components wrong in its "
+             "window, explained by %s (%d wrong), %d error run%s, %s",
+             v->onset, data_position(v->onset), first_errors, first_total, text, map_errors, runs,
+             runs == 1 ? "" : "s", run_end < 0 ? "to the end" : "then recovered");
+  }
+
+  if (!r->detected) {
+    v->kind = "not-detected";
+    snprintf(v->evidence, sizeof v->evidence, "no init token within %d scanner frames of the burst start",
+             SCAN_FRAMES);
+  } else if (r->status == 2) {
+    v->kind = "missed-lock";
+    snprintf(v->evidence, sizeof v->evidence, "NO_UW, no UW correlation at threshold before symbol %d",
+             spec->uw_limit ? spec->uw_limit : (int)(reset_value(REG_UW_LIMIT) & 0xFFF));
+  } else if (r->status == 1) {
+    v->kind = "pilot-loss";
+    v->cause = root;
+    snprintf(v->evidence, sizeof v->evidence, "LOST at the pilot block after data symbol %d, %s; %s", r->symbols,
+             *story ? story : "no error run before it", context);
+  } else if (strcmp(root, "none") != 0) {
+    v->kind = root;
+    snprintf(v->evidence, sizeof v->evidence, "%s; %s", story, context);
+  }
+  v->failed = strcmp(v->kind, "none") != 0;
+}
+
+static void print_failure(const char *run, const burst_spec *spec, const verdict *v) {
+  if (!v->failed) return;
+  printf("fail run=%s mode=%s rate=%d ebn0=%.2f id=%s class=%s cause=%s onset=%d evidence=%s\n", run,
+         MODE_NAME[spec->mode], spec->baud, spec->ebn0, spec->name, v->kind, v->cause, v->onset, v->evidence);
+}
+
 /* BER */
 
-static void ber_point(int mode, int baud, double ebn0, int bursts) {
-  double bits = 0, errors = 0, hard = 0, hard_bits = 0, locked_bits = 0, locked_errors = 0;
-  int undetected = 0, missed = 0, lost = 0, slips = 0;
-  for (int n = 0; n < bursts; n++) {
-    burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 2048,
-                       .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
-                       .coarse_error = NAN, .timing_error = NAN};
-    burst_result result;
-    snprintf(spec.name, sizeof spec.name, "ber-%s-%d-eb%.2f-burst%d", MODE_NAME[mode], baud, ebn0, n);
+static burst_spec curve_spec(const char *run, int mode, int baud, double ebn0, int payload, int index) {
+  burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = payload,
+                     .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
+                     .coarse_error = NAN, .timing_error = NAN};
+  snprintf(spec.name, sizeof spec.name, "%s-%s-%d-eb%.2f-burst%d", run, MODE_NAME[mode], baud, ebn0, index);
+  return spec;
+}
+
+static void ber_bursts(int mode, int baud, double ebn0, int first, int count) {
+  static burst_result result;
+  verdict v;
+  for (int n = first; n < first + count; n++) {
+    burst_spec spec = curve_spec("ber", mode, baud, ebn0, 2048, n);
     run_burst(&spec, &result);
-    bits += result.bits;
-    errors += result.errors;
-    if (result.lock_correct) {
-      locked_bits += result.bits;
-      locked_errors += result.errors;
-    }
-    if (result.hard_valid) {
-      hard += result.hard_errors;
-      hard_bits += result.bits;
-    }
-    undetected += !result.detected;
-    missed += !result.locked;
-    lost += result.detected && result.status == 1;
-    slips += result.slips;
+    classify(&spec, &result, &v);
+    printf("ber mode=%s rate=%d ebn0=%.2f burst=%d bits=%.0f errors=%.1f bit_errors=%ld locked=%d right=%d "
+           "hard_valid=%d hard_errors=%.1f detected=%d status=%d slips=%d failed=%d corrupt=%d class=%s cause=%s\n",
+           MODE_NAME[mode], baud, ebn0, n, result.bits, result.errors, result.bit_errors_exact, result.locked,
+           v.right_place, result.hard_valid, result.hard_errors, result.detected, result.status, result.slips,
+           v.failed, v.corrupt, v.kind, v.cause);
+    print_failure("ber", &spec, &v);
   }
-  printf("ber mode=%s rate=%d ebn0=%.2f bursts=%d bits=%.0f errors=%.1f locked_bits=%.0f locked_errors=%.1f "
-         "hard_bits=%.0f hard_errors=%.1f undetected=%d missed=%d lost=%d slips=%d\n",
-         MODE_NAME[mode], baud, ebn0, bursts, bits, errors, locked_bits, locked_errors, hard_bits, hard, undetected,
-         missed, lost, slips);
   fflush(stdout);
 }
 
 /* ACQUISITION AND FREQUENCY ESTIMATE */
 
-static void acquisition(int baud, double ebn0, int bursts) {
-  int undetected = 0, locked = 0, correct = 0, estimates = 0, outliers = 0, missed = 0;
-  double amp_sum = 0, amp_sumsq = 0, amp_missed = 0;
-  double sum = 0, sumsq = 0, cross = 0, coarse_sq = 0, gain_num = 0;
-  static double error_list[100000];
-  static double residual_list[100000];
-  for (int n = 0; n < bursts; n++) {
-    burst_spec spec = {.mode = MODE_BPSK, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 16,
-                       .cfg_mode = MODE_BPSK, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
-                       .coarse_error = NAN, .timing_error = NAN};
-    burst_result result;
-    snprintf(spec.name, sizeof spec.name, "acq-bpsk-%d-eb%.2f-burst%d", baud, ebn0, n);
+static void acquisition_bursts(int baud, double ebn0, int first, int count) {
+  static burst_result result;
+  verdict v;
+  for (int n = first; n < first + count; n++) {
+    burst_spec spec = curve_spec("acq", MODE_BPSK, baud, ebn0, 16, n);
     run_burst(&spec, &result);
-    undetected += !result.detected;
-    locked += result.locked;
-    correct += result.lock_correct;
-    amp_sum += result.amplitude;
-    amp_sumsq += result.amplitude * result.amplitude;
-    if (!result.lock_correct) {
-      missed++;
-      amp_missed += result.amplitude;
+    classify(&spec, &result, &v);
+    if (v.failed || !v.right_place) {
+      if (!v.failed && result.locked) {
+        v.kind = "timestamp-error";
+        snprintf(v.evidence, sizeof v.evidence, "UW at the right symbol with the payload as sent, timestamp "
+                 "%+.3f symbols from the truth; status %s", result.ts_error * baud / FS,
+                 STATUS_NAME[result.status & 3]);
+      }
+      v.failed = 1;
     }
-    if (result.has_correction && estimates < 100000) {
-      double error = result.freq_hz - result.freq_true;
-      double residual = result.freq_true - result.coarse_hz;
-      error_list[estimates] = error;
-      residual_list[estimates] = residual;
-      estimates++;
-      sum += error;
-      sumsq += error * error;
-      cross += (result.freq_hz - result.coarse_hz) * residual;
-      coarse_sq += residual * residual;
-      outliers += fabs(error) > 50.0;
-    }
+    printf("acq rate=%d ebn0=%.2f burst=%d detected=%d status=%d locked=%d right=%d ts_error=%.4f "
+           "amplitude=%.6f estimate=%d error=%.6f residual=%.6f correction=%.6f class=%s cause=%s\n",
+           baud, ebn0, n, result.detected, result.status, result.locked, v.right_place,
+           result.ts_error * baud / FS, result.amplitude, result.has_correction,
+           result.freq_hz - result.freq_true, result.freq_true - result.coarse_hz,
+           result.freq_hz - result.coarse_hz, v.kind, v.cause);
+    print_failure("acq", &spec, &v);
   }
-  double amp_mean = amp_sum / bursts;
-  printf("acq rate=%d ebn0=%.2f bursts=%d undetected=%d locked=%d correct=%d amplitude_mean=%.4f amplitude_sd=%.4f "
-         "amplitude_missed=%.4f\n",
-         baud, ebn0, bursts, undetected, locked, correct, amp_mean, sqrt(amp_sumsq / bursts - amp_mean * amp_mean),
-         missed ? amp_missed / missed : 0.0);
-
-  /* the correction's gain on the coarse error, and the scatter left after it */
-  gain_num = coarse_sq > 0 ? cross / coarse_sq : 0;
-  double mean = estimates ? sum / estimates : 0;
-  double var = estimates ? sumsq / estimates - mean * mean : 0;
-  double fit_sum = 0, fit_sumsq = 0;
-  for (int n = 0; n < estimates; n++) {
-    double left = error_list[n] - (gain_num - 1.0) * residual_list[n];
-    fit_sum += left;
-    fit_sumsq += left * left;
-  }
-  double fit_mean = estimates ? fit_sum / estimates : 0;
-  double fit_var = estimates ? fit_sumsq / estimates - fit_mean * fit_mean : 0;
-  printf("freq rate=%d esn0=%.2f estimates=%d mean=%.4f var=%.4f gain=%.5f var_after_gain=%.4f outliers=%d\n",
-         baud, ebn0, estimates, mean, var, gain_num, fit_var, outliers);
   fflush(stdout);
 }
 
 /* TRACKING PHASE ERROR */
 
-static void phase_point(int mode, int baud, double ebn0, int bursts) {
-  double sum = 0, sumsq = 0, esn0_sum = 0, esn0_sumsq = 0;
-  long count = 0;
-  int used = 0, esn0_count = 0;
-  int settle = baud == 4800 ? 300 : 150;
-  for (int n = 0; n < bursts; n++) {
-    burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 2048,
-                       .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
-                       .phase_settle = settle, .coarse_error = NAN, .timing_error = NAN};
-    burst_result result;
-    snprintf(spec.name, sizeof spec.name, "phase-%s-%d-eb%.2f-burst%d", MODE_NAME[mode], baud, ebn0, n);
+static void phase_bursts(int mode, int baud, double ebn0, int first, int count) {
+  static burst_result result;
+  verdict v;
+  for (int n = first; n < first + count; n++) {
+    burst_spec spec = curve_spec("phase", mode, baud, ebn0, 2048, n);
+    spec.phase_settle = baud == 4800 ? 300 : 150;
     run_burst(&spec, &result);
-    if (result.locked) {
-      double error = result.esn0_db - result.esn0_true;
-      esn0_sum += error;
-      esn0_sumsq += error * error;
-      esn0_count++;
-    }
-    if (result.phase_count == 0) continue;
-    used++;
-    sum += result.phase_sum;
-    sumsq += result.phase_sumsq;
-    count += result.phase_count;
+    classify(&spec, &result, &v);
+    printf("phase mode=%s rate=%d ebn0=%.2f burst=%d locked=%d status=%d esn0_error=%.4f samples=%ld sum=%.9e "
+           "sumsq=%.9e bits=%.0f bit_errors=%ld failed=%d corrupt=%d class=%s cause=%s\n",
+           MODE_NAME[mode], baud, ebn0, n, result.locked, result.status, result.esn0_db - result.esn0_true,
+           result.phase_count, result.phase_sum, result.phase_sumsq, result.bits, result.bit_errors_exact,
+           v.failed, v.corrupt, v.kind, v.cause);
+    print_failure("phase", &spec, &v);
   }
-  double mean = count ? sum / count : 0;
-  double var = count ? sumsq / count - mean * mean : 0;
-  printf("phase mode=%s rate=%d esn0=%.2f bursts=%d used=%d samples=%ld var=%.6e\n", MODE_NAME[mode], baud,
-         ebn0 + 10.0 * log10(mode == MODE_BPSK ? 1 : 2), bursts, used, count, var);
-  double esn0_mean = esn0_count ? esn0_sum / esn0_count : 0;
-  printf("esn0 mode=%s rate=%d esn0=%.2f bursts=%d mean_error=%.3f sd_error=%.3f\n", MODE_NAME[mode], baud,
-         ebn0 + 10.0 * log10(mode == MODE_BPSK ? 1 : 2), esn0_count, esn0_mean,
-         esn0_count ? sqrt(esn0_sumsq / esn0_count - esn0_mean * esn0_mean) : 0.0);
   fflush(stdout);
 }
 
@@ -670,21 +892,49 @@ static int run_decode(void) {
 /* MAIN */
 
 static void usage(void) {
-  fprintf(stderr, "usage: cbd_curves decode | decode-oqpsk-timing | decode-oqpsk-half-symbol | quick | full\n");
+  fprintf(stderr, "usage: cbd_curves decode | decode-oqpsk-timing | decode-oqpsk-half-symbol\n"
+                  "       cbd_curves ber MODE RATE EBN0 FIRST COUNT\n"
+                  "       cbd_curves acq RATE EBN0 FIRST COUNT\n"
+                  "       cbd_curves phase MODE RATE EBN0 FIRST COUNT\n");
   exit(2);
 }
 
-int main(int argc, char **argv) {
-  static const int bauds[2] = {4800, 2400};
-  static const double limit_db[3] = {1.0, 1.0, 1.5};
-  const double theory_db = 6.7895; /* Eb/N0 at BER 1e-3, checked again by the comparison script */
+static int mode_number(const char *text) {
+  for (int mode = 0; mode < 3; mode++)
+    if (strcmp(text, MODE_NAME[mode]) == 0) return mode;
+  usage();
+  return 0;
+}
 
-  if (argc != 2) usage();
+static int number(const char *text, int low, int high) {
+  char *end;
+  long value = strtol(text, &end, 10);
+  if (*text == 0 || *end != 0 || value < low || value > high) usage();
+  return (int)value;
+}
+
+static int baud_number(const char *text) {
+  int baud = number(text, 2400, 4800);
+  if (baud != 2400 && baud != 4800) usage();
+  return baud;
+}
+
+static double level(const char *text) {
+  char *end;
+  double value = strtod(text, &end);
+  if (*text == 0 || *end != 0 || !(value > -10.0 && value < 40.0)) usage();
+  return value;
+}
+
+int main(int argc, char **argv) {
+  if (argc < 2) usage();
   cbd_model_reset(1, 1);
   if (strncmp(argv[1], "decode", 6) == 0) {
     static const double timing[1] = {0.4}, half_symbol[2] = {0.5, -0.5};
     int failures = 0;
-    if (strcmp(argv[1], "decode") == 0)
+    if (argc != 2)
+      usage();
+    else if (strcmp(argv[1], "decode") == 0)
       failures = run_decode();
     else if (strcmp(argv[1], "decode-oqpsk-timing") == 0)
       failures = run_decode_oqpsk_timing(timing, 1);
@@ -696,23 +946,19 @@ int main(int argc, char **argv) {
     return failures ? 1 : 0;
   }
 
-  int quick = strcmp(argv[1], "quick") == 0;
-  if (!quick && strcmp(argv[1], "full") != 0) usage();
-  printf("run kind=%s\n", quick ? "quick" : "full");
-
-  for (int mode = 0; mode < 3; mode++) {
-    for (int b = 0; b < 2; b++) {
-      int bursts = (mode == MODE_BPSK ? 2 : 1) * (quick ? 30 : 50);
-      if (quick) {
-        ber_point(mode, bauds[b], theory_db + limit_db[mode], bursts * 2);
-      } else {
-        for (double ebn0 = 5.0; ebn0 <= 9.01; ebn0 += 0.5) ber_point(mode, bauds[b], ebn0, bursts);
-      }
-    }
+  /* one job of a curve run, bursts FIRST to FIRST + COUNT - 1 of a point */
+  if (strcmp(argv[1], "ber") == 0 && argc == 7) {
+    ber_bursts(mode_number(argv[2]), baud_number(argv[3]), level(argv[4]), number(argv[5], 0, 1 << 24),
+               number(argv[6], 1, 1 << 20));
+  } else if (strcmp(argv[1], "acq") == 0 && argc == 6) {
+    acquisition_bursts(baud_number(argv[2]), level(argv[3]), number(argv[4], 0, 1 << 24),
+                       number(argv[5], 1, 1 << 20));
+  } else if (strcmp(argv[1], "phase") == 0 && argc == 7) {
+    phase_bursts(mode_number(argv[2]), baud_number(argv[3]), level(argv[4]), number(argv[5], 0, 1 << 24),
+                 number(argv[6], 1, 1 << 20));
+  } else {
+    usage();
   }
-  for (int b = 0; b < 2; b++) acquisition(bauds[b], 6.0, quick ? 1000 : 2000);
-  for (int mode = 0; mode < 3; mode++)
-    for (int b = 0; b < 2; b++) phase_point(mode, bauds[b], 10.0, quick ? 10 : 20);
-  printf("run end\n");
+  printf("job end\n");
   return 0;
 }

@@ -5,12 +5,15 @@ CURVES_CFLAGS ?= -std=c99 -O2 -Wall -Wextra -pedantic
 # SciPy comes from the project's virtual environment when there is one
 CURVES_PYTHON ?= $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/python,$(PYTHON))
 CURVES_DRIVER := $(CURVES_OUT)/cbd_curves
+# Processes of the curve runs; the jobs and seeds are fixed, so the figures do not depend on these
+CURVES_JOBS ?= 6
+CURVES_QUICK_JOBS ?= 3
 CURVES_MODEL := $(addprefix $(MODEL_DEMOD_OUT)/,cbd_model.o cbd_model_scan.o cbd_model_alloc.o cbd_model_demod.o)
 
 .PHONY: model-decode model-decode-oqpsk-timing model-decode-oqpsk-half-symbol curves-quick curves
 
 TESTS += model-decode model-decode-oqpsk-timing model-decode-oqpsk-half-symbol
-# BPSK at 2,400 baud loses about one burst in 120 near the BER point, and OQPSK phase variance sits at the 1.5 limit
+# Bursts fail whole above the BER crossing in every mode but QPSK, and OQPSK phase variance sits at the 1.5 limit
 KNOWN_ISSUES += curves-quick
 
 # BUILD
@@ -39,12 +42,16 @@ model-decode-oqpsk-half-symbol: $(CURVES_DRIVER)
 	$(CURVES_DRIVER) decode-oqpsk-half-symbol | tee $(CURVES_OUT)/model-decode-oqpsk-half-symbol.txt
 
 curves-quick: $(CURVES_DRIVER)
-	$(CURVES_DRIVER) quick > $(CURVES_OUT)/curves-quick.txt
-	$(CURVES_PYTHON) dv/curves/theory.py --make-target curves-quick $(CURVES_OUT)/curves-quick.txt
+	$(CURVES_PYTHON) dv/curves/run_curves.py quick --driver $(CURVES_DRIVER) --jobs $(CURVES_QUICK_JOBS) \
+		--out $(CURVES_OUT)/curves-quick.txt
+	$(CURVES_PYTHON) dv/curves/theory.py --make-target curves-quick $(CURVES_OUT)/curves-quick.txt \
+		| tee $(CURVES_OUT)/curves-quick-report.txt
 
 curves: $(CURVES_DRIVER)
-	$(CURVES_DRIVER) full > $(CURVES_OUT)/curves.txt
-	$(CURVES_PYTHON) dv/curves/theory.py --make-target curves $(CURVES_OUT)/curves.txt
+	$(CURVES_PYTHON) dv/curves/run_curves.py full --driver $(CURVES_DRIVER) --jobs $(CURVES_JOBS) \
+		--out $(CURVES_OUT)/curves.txt
+	$(CURVES_PYTHON) dv/curves/theory.py --make-target curves $(CURVES_OUT)/curves.txt \
+		| tee $(CURVES_OUT)/curves-report.txt
 
 # False sync on noise only through the whole model: scanner, allocator and demodulation
 FALSE_SYNC := $(CURVES_OUT)/cbd_false_sync
