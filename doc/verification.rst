@@ -29,6 +29,40 @@ The generator (``dv/channel``) makes the complex stream at 76.8 ksps, quantized 
 
 Its self-test (``make chan-selftest``) recovers every symbol of noise-free bursts of each mode and rate with a matched filter of its own, and checks powers, Es/N0, the OQPSK offset, CW tones and the quantizer.
 
+Curve runs
+----------
+
+The curve runs (``dv/curves``) put one burst at a time through the model's scanner, allocator and demodulation chain. Every burst has a random offset within +-14 kHz, a frequency ramp of 100 Hz/s of either sign, random symbol timing and a random carrier phase, drawn from a seed named after the run, mode, rate, Eb/N0 and burst number. A run is split into jobs of up to 100 bursts that run as separate processes, and their outputs are merged in a fixed order, so the figures do not depend on the number of processes.
+
+We compare every record with the transmitted symbols and the channel's truth. A burst fails when it is not detected, when it ends as NO_UW or LOST, when its timestamp is a symbol or more from the truth, or when a 32-symbol window of its payload has more than a quarter of its bits wrong. Such a window is matched against every sign and shift of each arm by up to three symbols (half-symbol steps for OQPSK), and the mapping that leaves at most one bit in eight wrong explains the error run. The first failure of each burst is put in one class:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Record and truth
+   * - ``not-detected``
+     - no context allocated within 64 scanner frames
+   * - ``missed-lock``
+     - status NO_UW
+   * - ``wrong-position``
+     - timestamp a symbol or more from the truth, or payload shifted by whole symbols from its first symbols
+   * - ``wrong-rotation``
+     - payload rotated, inverted or paired in the wrong OQPSK alignment from its first symbols
+   * - ``timestamp-error``
+     - payload right but timestamp a quarter symbol or more off (acquisition run only)
+   * - ``timing-slip``
+     - errors start later and are explained by a shift, with any rotation that goes with it
+   * - ``carrier-slip``
+     - errors start later and are explained by a rotation alone
+   * - ``pilot-loss``
+     - status LOST, with the error run before the loss as its cause where there is one
+   * - ``unexplained``
+     - an error run that no mapping explains
+
+The report lists every failed burst with its seed name, the first symbol in error, the mapping (for example ``I=-TQ[n+1]``, the record's I of data symbol n is the inverted Q sent one symbol later) and the record's status, symbol count, timestamp error, rotation, alignment and slips.
+
 Tests
 -----
 
@@ -56,9 +90,12 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``false-sync``
      - noise only through the whole model, 20,000 frames per rate
      - false sync at most 0.1% of frames
-   * - ``curves-quick`` (known issue), ``curves`` (longer run)
-     - BER, UW lock, frequency error and phase variance on the model against SciPy's theory
-     - BER within 1.0 dB (1.5 dB OQPSK) of theory at 1e-3, UW lock at 6 dB of 99%, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop
+   * - ``curves`` (longer run)
+     - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps, UW lock, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
+     - loss at 1e-3, read where the curve falls through 1e-3 for the last time, within 1.0 dB (1.5 dB OQPSK) of theory, every point above theory plus that limit below 1e-3, at least 200 bursts per point from 1 dB below the theoretical 1e-3 point to 1 dB above the limit, no record with status OK and more than 10% of its bits wrong, UW lock of BPSK at 6 dB at the right place (timestamp within a quarter symbol, payload the right way round) in 99% of bursts, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop
+   * - ``curves-quick`` (known issue)
+     - the same runs on 80 bursts per point from 6 dB to 8.5 dB (9 dB for OQPSK) in 0.5 dB steps, 1,000 acquisition bursts per rate
+     - the targets of ``curves`` except the bursts per point
    * - ``test-ring-*``
      - reset, back-to-back input, lookback straddling the wrap, reads racing the write, two clients, lapped flag, random traffic, macro build
      - read at the write count, both clients waiting
