@@ -91,7 +91,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - noise only through the whole model, 20,000 frames per rate
      - false sync at most 0.1% of frames
    * - ``curves`` (longer run)
-     - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps, UW lock, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
+     - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps over 400 bursts per point in the region of the target and 100 elsewhere, UW lock on 2,000 bursts per rate, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
      - loss at 1e-3, read where the curve falls through 1e-3 for the last time, within 1.0 dB (1.5 dB OQPSK) of theory, every point above theory plus that limit below 1e-3, at least 200 bursts per point from 1 dB below the theoretical 1e-3 point to 1 dB above the limit, no record with status OK and more than 10% of its bits wrong, UW lock of BPSK at 6 dB at the right place (timestamp within a quarter symbol, payload the right way round) in 99% of bursts, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop
    * - ``curves-quick`` (known issue)
      - the same runs on 80 bursts per point from 6 dB to 8.5 dB (9 dB for OQPSK) in 0.5 dB steps, 1,000 acquisition bursts per rate
