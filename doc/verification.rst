@@ -34,7 +34,7 @@ Curve runs
 
 The curve runs (``dv/curves``) put one burst at a time through the model's scanner, allocator and demodulation chain. Every burst has a random offset within +-14 kHz, a frequency ramp of 100 Hz/s of either sign, random symbol timing and a random carrier phase, drawn from a seed named after the run, mode, rate, Eb/N0 and burst number. A run is split into jobs of up to 100 bursts that run as separate processes, and their outputs are merged in a fixed order, so the figures do not depend on the number of processes.
 
-We compare every record with the transmitted symbols and the channel's truth. A burst fails when it is not detected, when it ends as NO_UW or LOST, when its timestamp is a symbol or more from the truth, or when a 32-symbol window of its payload has more than a quarter of its bits wrong. Such a window is matched against every sign and shift of each arm by up to three symbols (half-symbol steps for OQPSK), and the mapping that leaves at most one bit in eight wrong explains the error run. The first failure of each burst is put in one class:
+We compare every record with the transmitted symbols and the channel's truth. A burst fails when it is not detected, when it ends as NO_UW or LOST, when its timestamp is a symbol or more from the truth, or when a 32-symbol window of its payload has more than a quarter of its bits wrong. Such a window is matched against every sign and shift of each arm by up to three symbols (half-symbol steps for OQPSK), and the mapping that leaves at most one bit in eight wrong explains the error run. Each failed burst is put in the class of its first failure, except that a burst that ends as LOST goes under ``pilot-loss`` with that first failure as its cause:
 
 .. list-table::
    :header-rows: 1
