@@ -61,11 +61,11 @@ Function                                                    Cycles per sample
 ==========================================================  =================
 ring write, no sample lost                                  1
 band scanner and allocator, no late frame                   64
-demodulation of up to 4 busy contexts, no overrun           64
-demodulation of 32 busy contexts, no overrun                416
+demodulation of up to 4 demodulating contexts, no overrun    64
+demodulation of 32 demodulating contexts, no overrun        416
 ==========================================================  =================
 
-Above the scanner rate a frame can be late. The scanner then drops its history, counts the event in ``SCAN_LATE`` and learns its floor again (see ``architecture.rst``). Above the demodulation rate a context can be aborted with status OVERRUN.
+A demodulating context is a busy context that has not finished its burst. A finished context that waits for its record to leave is not checked for overrun and needs no share of the pipeline. Above the scanner rate a frame can be late. The scanner then drops its history, counts the event in ``SCAN_LATE`` and learns its floor again (see ``architecture.rst``). Above the demodulation rate a context can be aborted with status OVERRUN.
 
 Record output
 -------------
@@ -198,7 +198,7 @@ Reset
 ``rst_ni`` is asserted asynchronously and released synchronously, two clock edges after it rises. While the block is in reset:
 
 - ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low, so no port accepts a transfer;
-- ``irq_o`` is low.
+- ``irq_o`` and ``pslverr_o`` are low.
 
 Reset clears the sample count, every context, the scanner history and floor, the tone table, every counter, the registers to their reset values and any record in progress. A record cut by reset is lost and is not counted. RAM contents are not cleared. Every unit clears the context state it needs when it receives the context's init token, so no result depends on what a RAM held before.
 
