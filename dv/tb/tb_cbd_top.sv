@@ -629,6 +629,41 @@ module tb_cbd_top;
     if (err) tb_error($sformatf("read of %03h ended with pslverr", addr));
   endtask
 
+  // ACTIVITY DUMP
+
+  // +VCD=file dumps the block for the power flow over +VCD_SAMPLES samples from sample +VCD_FROM.
+  // With +VCD_BUSY=n the window opens +VCD_FROM samples after the first BUSY poll that finds at
+  // least n contexts busy. The dump opens and closes on a rising edge, so the window is a whole
+  // number of cycles.
+  int unsigned dump_busy;
+  longint dump_busy_sample = -1;
+
+  initial begin : activity_dump
+    string  file;
+    longint from;
+    longint samples;
+    longint stop;
+    from = 0;
+    samples = 0;
+    if ($value$plusargs("VCD=%s", file)) begin
+      void'($value$plusargs("VCD_FROM=%d", from));
+      void'($value$plusargs("VCD_SAMPLES=%d", samples));
+      if (!$value$plusargs("VCD_BUSY=%d", dump_busy)) dump_busy_sample = 0;
+      if (samples <= 0) $fatal(1, "tb_cbd_top: +VCD needs +VCD_SAMPLES above zero");
+      wait (test_name != "" && dump_busy_sample >= 0);
+      from += dump_busy_sample;
+      stop = from + samples;
+      while (!out_of_reset || sample_count < from) @(posedge clk);
+      $dumpfile(file);
+      $dumpvars(0, u_dut);
+      tb_info($sformatf("activity dump opens at sample %0d, cycle %0d", sample_count, cycle));
+      while (sample_count < stop) @(posedge clk);
+      $dumpoff;
+      $dumpflush;
+      tb_info($sformatf("activity dump closes at sample %0d, cycle %0d", sample_count, cycle));
+    end
+  end
+
   // BUSY POLL
 
   // Every context with a record must have been seen in BUSY since its previous release
@@ -650,6 +685,8 @@ module tb_cbd_top;
           for (int c = 0; c < 32; c++) begin
             if (value[c] && cycle > release_cycle[c] + ReleaseSettle) busy_seen[c] = 1'b1;
           end
+          if (dump_busy_sample < 0 && $countones(value) >= dump_busy)
+            dump_busy_sample = sample_count;
         end
       end
     end
