@@ -146,3 +146,23 @@ Invariants
 ----------
 
 At quiescence the testbench checks that detections equal records plus drops plus busy contexts, that no record arrives without an allocation, and that every counter equals the model's. The RTL carries the same invariants as assertions, and the allocator's ownership properties are also proved.
+
+Power
+-----
+
+``make power`` checks that the block draws at most 20% of its 32-burst power with an empty band. It takes the netlist of ``make synth`` with the SRAM macros and reports OpenSTA's power at the typical corner (1.20 V, 25 C) with the clock at 64 MHz and no parasitics.
+
+The activity comes from the RTL simulation of the macro build and is mapped onto the netlist by name. We chose the mapping over a netlist simulation because the capacity test reaches its steady window only after about 5.4 million cycles. The testbench dumps the block over a window of samples when it is given ``+VCD`` (see ``tb_cbd_top.sv``), and a normal run dumps nothing.
+
+================================  ======================  ===================================================================
+Case                              Test                    Window
+================================  ======================  ===================================================================
+32-burst load                     ``test-top-capacity``   256 samples from 1,024 samples after the first BUSY poll with all 32
+                                                          contexts busy (213,248 cycles, before the first record)
+empty band                        ``test-top-noise``      samples 1,024 to 2,943, before the first burst starts
+empty band at the nominal rate    ``test-top-capacity``   samples 1,024 to 2,943, before the first burst starts
+================================  ======================  ===================================================================
+
+The noise test runs near the scanner rate (64 to 104 cycles per sample), where the scanner works about half of the time. The third case shows the same empty band at 833 cycles per sample and is reported beside the required one.
+
+Every register output, clock gate pin, macro pin and input port of the netlist (the state nets) gets the density and duty of the RTL signal of the same name, and OpenSTA propagates activity through the rest of the logic. The target fails when more than 0.5% of the state nets find no signal, when an annotated pin is not in the netlist, when the report lacks the clock, sequential, combinational, macro or total row or the breakdown by unit, when the units do not add up to the total within 1%, or when the ratio is above 20%. Propagation assumes independent inputs and no glitches, so combinational power is an estimate. A netlist simulation of the empty band would check it.

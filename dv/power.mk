@@ -21,13 +21,19 @@ POWER_UNMAPPED_MAX ?= 0.005
 POWER_RATIO_MAX ?= 0.20
 
 # The load: from 1,024 samples after the first BUSY poll with all 32 contexts busy, 256 samples
-# (two scanner frames, 213,333 cycles). The empty band: samples 1,024 to 2,943 of the noise
+# (two scanner frames, 213,248 cycles). The empty band: samples 1,024 to 2,943 of the noise
 # test, before its first burst starts and after the scanner has filled its moving sums.
 POWER_load_TEST := capacity
 POWER_load_WINDOW := +VCD_BUSY=32 +VCD_FROM=1024 +VCD_SAMPLES=256
 POWER_idle_TEST := noise
 POWER_idle_WINDOW := +VCD_FROM=1024 +VCD_SAMPLES=1920
-POWER_CASES := load idle
+
+# The noise test runs near the scanner rate, where the scanner works half of the time. The same
+# window of the capacity test, before its first burst, gives the empty band at the nominal rate.
+# It is reported beside the required case.
+POWER_quiet_TEST := capacity
+POWER_quiet_WINDOW := +VCD_FROM=1024 +VCD_SAMPLES=1920
+POWER_CASES := load idle quiet
 
 POWER_SIM_ARGS = +define+CBD_SRAM_MACROS $(SIM_SRAM_MODELS) $(SIM_DUMP_FLAGS) $(TB_SIM_ARGS)
 
@@ -66,5 +72,6 @@ power-vcd: $(foreach case,$(POWER_CASES),$(POWER_OUT)/$(case).vcd)
 
 power: power-check-netlist $(foreach case,$(POWER_CASES),$(POWER_OUT)/$(case).power.txt)
 	$(POWER_PYTHON) scripts/power_report.py --load $(POWER_OUT)/load.power.txt \
-		--idle $(POWER_OUT)/idle.power.txt --ratio-max $(POWER_RATIO_MAX) \
+		--idle $(POWER_OUT)/idle.power.txt --quiet $(POWER_OUT)/quiet.power.txt \
+		--ratio-max $(POWER_RATIO_MAX) \
 		--out $(POWER_OUT)/summary.rst

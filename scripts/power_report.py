@@ -82,6 +82,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--load", required=True)
     parser.add_argument("--idle", required=True)
+    parser.add_argument("--quiet", help="the empty band at the nominal rate, reported only")
     parser.add_argument("--ratio-max", type=float, required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -89,6 +90,7 @@ def main():
     try:
         load = parse(args.load)
         idle = parse(args.idle)
+        quiet = parse(args.quiet) if args.quiet else None
     except (OSError, ReportError, ValueError) as error:
         print(f"power: {error}", file=sys.stderr)
         return 1
@@ -96,21 +98,25 @@ def main():
     ratio = idle["groups"]["Total"][3] / load["groups"]["Total"][3]
     met = ratio <= args.ratio_max
 
+    cases = [("32-burst load", load), ("empty band", idle)]
+    if quiet:
+        cases.append(("empty band, nominal rate", quiet))
+
     group_rows = []
-    for name, report in (("32-burst load", load), ("empty band", idle)):
+    for name, report in cases:
         groups = report["groups"]
         group_rows.append([name, f"{report['window_s'] * 1e3:.3f}"]
                           + [mw(groups[group][3]) for group in GROUPS])
 
     unit_rows = []
-    for unit in sorted(set(load["units"]) | set(idle["units"])):
-        load_values = load["units"].get(unit, [0.0] * len(CLASSES))
-        idle_values = idle["units"].get(unit, [0.0] * len(CLASSES))
-        unit_rows.append([unit, mw(sum(load_values)), mw(sum(idle_values))]
-                         + [mw(value) for value in idle_values])
+    zero = [0.0] * len(CLASSES)
+    for unit in sorted(set().union(*(report["units"] for _, report in cases))):
+        idle_values = idle["units"].get(unit, zero)
+        row = [unit] + [mw(sum(report["units"].get(unit, zero))) for _, report in cases]
+        unit_rows.append(row + [mw(value) for value in idle_values])
 
     annotation_rows = []
-    for name, report in (("32-burst load", load), ("empty band", idle)):
+    for name, report in cases:
         for origin, count in report["annotation"]:
             annotation_rows.append([name, origin, count])
 
@@ -124,10 +130,18 @@ def main():
         f"The empty band draws {100 * ratio:.1f}% of the 32-burst load "
         f"(requirement {100 * args.ratio_max:.0f}%, {'met' if met else 'not met'}).",
         "",
-        "By unit, the last four columns for the empty band (mW):",
+    ]
+    if quiet:
+        quiet_ratio = quiet["groups"]["Total"][3] / load["groups"]["Total"][3]
+        lines += [
+            f"At the nominal sample rate the empty band draws {100 * quiet_ratio:.1f}% of the load.",
+            "",
+        ]
+    lines += [
+        "By unit in mW, the last four columns for the empty band:",
         "",
-        table(["Unit", "Load", "Empty band", "Clock", "Sequential", "Combinational", "Macro"],
-              unit_rows),
+        table(["Unit", "Load", "Empty band"] + (["Nominal rate"] if quiet else [])
+              + ["Clock", "Sequential", "Combinational", "Macro"], unit_rows),
         "",
         "Pins by origin of their activity:",
         "",
