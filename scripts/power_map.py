@@ -64,50 +64,60 @@ def bit_names(path, name, width, index_range):
 
 
 def read_dump(path, scope):
-    """Counts every bit of the dump below scope, from its first time to $dumpoff or its end."""
+    """Counts every bit of the dump below scope, from its first time to $dumpoff or its end.
+
+    Values are kept as integers, with a second integer for the x and z bits, so a change costs
+    time only for the bits that toggle. A transition to or from x or z counts one half, as in
+    OpenSTA's own reader."""
     activity = Activity()
     scopes = []
-    signals = defaultdict(list)  # id -> list of bit-name lists
+    signals = defaultdict(list)  # id -> list of bit-name lists, most significant first
     widths = {}
     scope_parts = scope.split(".")
-    counts = {}  # id -> [transitions per bit]
-    highs = {}  # id -> [high time per bit]
-    values = {}  # id -> current value string, most significant first
-    changed = {}  # id -> time of the last change
+    state = {}  # id -> [value, unknown, ones, counts, rises, highs]
     time = 0
     in_header = True
-    skip_block = None
     stopped = False
+    unknown_chars = str.maketrans("01xzXZ", "001111")
+    value_chars = str.maketrans("01xzXZ", "010000")
 
-    def apply(ident, value, now):
+    def apply(ident, text, now):
         width = widths[ident]
-        if len(value) < width:
-            pad = value[0] if value[0] in "xXzZ" else "0"
-            value = pad * (width - len(value)) + value
-        elif len(value) > width:
-            value = value[-width:]
-        old = values.get(ident)
-        if old is None:
-            values[ident] = value
-            changed[ident] = now
+        if len(text) < width:
+            pad = text[0] if text[0] in "xzXZ" else "0"
+            text = pad * (width - len(text)) + text
+        value = int(text.translate(value_chars), 2)
+        unknown = int(text.translate(unknown_chars), 2)
+        ones = value & ~unknown
+        entry = state.get(ident)
+        if entry is None:
+            rises = {}
+            bits = ones
+            while bits:
+                low = bits & -bits
+                rises[low.bit_length() - 1] = now
+                bits ^= low
+            state[ident] = [value, unknown, ones, defaultdict(float), rises, defaultdict(int)]
             return
-        if old == value:
+        old_value, old_unknown, old_ones, counts, rises, highs = entry
+        changed = (old_value ^ value) | (old_unknown ^ unknown)
+        if not changed:
             return
-        span = now - changed[ident]
-        high = highs[ident]
-        count = counts[ident]
-        for bit in range(width):
-            before = old[bit]
-            if before == "1":
-                high[bit] += span
-            after = value[bit]
-            if before != after:
-                if before in "01" and after in "01":
-                    count[bit] += 1.0
-                else:
-                    count[bit] += 0.5
-        values[ident] = value
-        changed[ident] = now
+        partial = old_unknown | unknown
+        while changed:
+            low = changed & -changed
+            counts[low.bit_length() - 1] += 0.5 if partial & low else 1.0
+            changed ^= low
+        flips = old_ones ^ ones
+        while flips:
+            low = flips & -flips
+            bit = low.bit_length() - 1
+            if ones & low:
+                rises[bit] = now
+            else:
+                highs[bit] += now - rises.pop(bit)
+            flips ^= low
+        entry[0], entry[1], entry[2] = value, unknown, ones
 
     with open_text(path) as stream:
         for line in stream:
@@ -132,49 +142,31 @@ def read_dump(path, scope):
                         continue
                     if scopes[: len(scope_parts)] != scope_parts:
                         continue
-                    path = ".".join(scopes[len(scope_parts):])
-                    signals[ident].append(bit_names(path, name, width, index_range))
+                    path_name = ".".join(scopes[len(scope_parts):])
+                    signals[ident].append(bit_names(path_name, name, width, index_range))
                     widths[ident] = width
                 elif keyword == "$enddefinitions":
                     in_header = False
-                    for ident, width in widths.items():
-                        counts[ident] = [0.0] * width
-                        highs[ident] = [0] * width
                 continue
 
-            if not line.strip():
-                continue
-            head = line[0]
+            head = line[:1]
             if head == "#":
                 time = int(line[1:])
                 if activity.start is None:
                     activity.start = time
-                continue
-            if head == "$":
-                word = line.split()[0]
-                if word == "$dumpoff":
+            elif head == "$":
+                if line.startswith("$dumpoff"):
                     activity.stop = time
                     stopped = True
                     break
-                if word in ("$dumpvars", "$dumpon", "$end", "$dumpall"):
-                    continue
-                if word == "$comment":
-                    skip_block = "$comment"
-                continue
-            if skip_block:
-                if "$end" in line:
-                    skip_block = None
-                continue
-            if head in "bB":
-                value, ident = line[1:].split()
+            elif head in ("b", "B"):
+                text, ident = line[1:].split()
                 if ident in widths:
-                    apply(ident, value.lower(), time)
-            elif head in "rR":
-                continue
-            else:
+                    apply(ident, text, time)
+            elif head in ("0", "1", "x", "z", "X", "Z"):
                 ident = line[1:].strip()
                 if ident in widths:
-                    apply(ident, head.lower(), time)
+                    apply(ident, head, time)
 
     if activity.start is None:
         raise ValueError(f"{path}: no value changes")
@@ -186,18 +178,18 @@ def read_dump(path, scope):
 
     # Close the window and turn counts into density and duty
     for ident, names_list in signals.items():
-        value = values.get(ident)
-        if value is None:
+        entry = state.get(ident)
+        if entry is None:
             continue
-        high = highs[ident]
-        tail = activity.stop - changed[ident]
-        for bit in range(widths[ident]):
-            if value[bit] == "1":
-                high[bit] += tail
+        counts, rises, highs = entry[3], entry[4], entry[5]
+        for bit, rise in rises.items():
+            highs[bit] += activity.stop - rise
+        width = widths[ident]
         for names in names_list:
-            for bit, name in enumerate(names):
-                activity.transitions[name] = counts[ident][bit]
-                activity.high[name] = high[bit] / span
+            for position, name in enumerate(names):
+                bit = width - 1 - position
+                activity.transitions[name] = counts.get(bit, 0.0)
+                activity.high[name] = highs.get(bit, 0) / span
     activity.seconds = span * activity.timescale_s
     return activity
 
