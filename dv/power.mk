@@ -4,9 +4,9 @@
 # each, and is mapped by name onto the netlist of make synth. OpenSTA reports the power of each
 # case at the typical corner.
 POWER_OUT := $(BUILD)/power
-POWER_NETLIST ?= $(BUILD)/synth/cbd_top.v
+POWER_NETLIST ?= $(BUILD)/synth/cbd_top_flat.v
 POWER_CORNER ?= typ_1p20V_25C
-POWER_SDC ?= scripts/power.sdc
+POWER_SDC ?= $(SYNTH_SDC)
 POWER_PYTHON ?= $(PYTHON)
 STA ?= sta
 

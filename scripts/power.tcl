@@ -77,7 +77,7 @@ set sums [dict create]
 set cells 0
 set unassigned 0
 foreach inst [get_cells *] {
-  set name [get_full_name $inst]
+  set name [string map {\\/ /} [get_full_name $inst]]
   if {[dict exists $unit_of $name]} {
     set unit [dict get $unit_of $name]
   } else {

@@ -318,7 +318,18 @@ def read_netlist(path, top):
 # UNITS
 
 def unit_of(name):
-    return name.split(".")[0] if "." in name else "top"
+    match = re.match(r"^([^./]+)[./]", name)
+    return match.group(1) if match else "top"
+
+
+def rtl_name(name):
+    """The dump name of a netlist name whose kept levels are joined by slashes."""
+    return name.replace("/", ".")
+
+
+def sta_name(name):
+    """A flat netlist name as OpenSTA takes it in a path, with its slashes escaped."""
+    return name.replace("/", "\\/")
 
 
 def is_generated(name):
@@ -346,13 +357,13 @@ def assign_units(netlist, directions):
 
     units = {}
     for inst in netlist.instances:
-        if "." in inst:
+        if unit_of(inst) != "top":
             units[inst] = unit_of(inst)
     for inst in netlist.instances:
         if inst in units:
             continue
         for net in outputs[inst]:
-            if not is_generated(net) and "." in net:
+            if not is_generated(net) and unit_of(net) != "top":
                 units[inst] = unit_of(net)
                 break
 
@@ -429,6 +440,7 @@ def main():
 
     # A one-bit vector such as logic [0:0] is dumped with its index and named without it
     def lookup(name):
+        name = rtl_name(name)
         for key in (name, f"{name}[0]"):
             if key in activity.transitions:
                 return activity.transitions[key] / seconds, activity.high[key]
@@ -473,7 +485,7 @@ def main():
                     found = register_by_instance(inst, net)
                 note_state(found is not None, f"{inst}/{pin} net {net}")
                 if found:
-                    annotated_pins[f"{inst}/{pin}"] = found
+                    annotated_pins[f"{sta_name(inst)}/{pin}"] = found
                 continue
             found = lookup(f"{inst}.{pin}")
             if net is None or net == clock_port:
@@ -482,12 +494,12 @@ def main():
             if not found:
                 continue
             if direction == "output":
-                annotated_pins[f"{inst}/{pin}"] = found
+                annotated_pins[f"{sta_name(inst)}/{pin}"] = found
             elif net in drivers and f"{drivers[net]}" in netlist.instances:
                 driver = drivers[net]
                 for other_pin, other_net, _ in netlist.pins[driver]:
                     if other_net == net:
-                        annotated_pins.setdefault(f"{driver}/{other_pin}", found)
+                        annotated_pins.setdefault(f"{sta_name(driver)}/{other_pin}", found)
 
     # Named nets of the logic
     named_logic = 0
@@ -499,8 +511,8 @@ def main():
             if net is None or cell_dirs.get(base) != "output" or is_generated(net):
                 continue
             found = lookup(net)
-            if found and f"{inst}/{pin}" not in annotated_pins:
-                annotated_pins[f"{inst}/{pin}"] = found
+            if found and f"{sta_name(inst)}/{pin}" not in annotated_pins:
+                annotated_pins[f"{sta_name(inst)}/{pin}"] = found
                 named_logic += 1
 
     # Ports
