@@ -7,12 +7,26 @@ read_verilog $::env(POWER_NETLIST)
 link_design cbd_top
 read_sdc $::env(POWER_SDC)
 
+# GATED CLOCK NETS
+
+# The netlist has no clock tree yet, so each clock gate drives its whole domain from one pin. The
+# transition OpenSTA computes there caps the activity it allows on the net, which then holds the
+# gated clock far below the clock rate. The gate outputs and their loads get the transition of a
+# built tree instead. This must come before the activities are first evaluated.
+set clock_tree_transition 0.2
+foreach gate [get_cells -quiet -filter "ref_name =~ sg13g2_*lgcp*" *] {
+  set gated_clock [get_pins -of_objects $gate -filter "direction == output"]
+  set_assigned_transition -rise -fall $clock_tree_transition \
+    [get_pins -of_objects [get_nets -of_objects $gated_clock]]
+}
+
 # ACTIVITY
 
 # The mapping script gives densities in transitions per second, the unit OpenSTA keeps inside,
 # so they go to the low-level commands without the user-unit scaling of set_power_activity.
 set scene [sta::cmd_scene]
 set missing 0
+set annotated {}
 
 proc power_pin {name density duty} {
   global missing
@@ -25,6 +39,7 @@ proc power_pin {name density duty} {
     return
   }
   sta::set_power_pin_activity $pin $density $duty
+  lappend ::annotated [list $pin $density]
 }
 
 proc power_port {name density duty} {
@@ -45,6 +60,21 @@ puts "POWER missing_pins $missing"
 # DESIGN REPORT
 
 report_power -digits 4
+# OpenSTA lowers an activity that its transition time cannot carry. Such a pin would not hold the
+# activity of the dump, so the pins are counted.
+set capped 0
+foreach entry $annotated {
+  lassign $entry pin density
+  set applied [lindex [get_property $pin activity] 0]
+  if {$applied < 0.99 * $density} {
+    incr capped
+    if {$capped <= 10} {
+      puts "POWER capped [get_full_name $pin] $density $applied"
+    }
+  }
+}
+puts "POWER capped_pins $capped"
+
 puts "POWER annotation begin"
 report_activity_annotation
 puts "POWER annotation end"

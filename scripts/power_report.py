@@ -29,7 +29,7 @@ def parse(path):
                 if len(words) != 3 + len(CLASSES):
                     raise ReportError(f"{path}: unit line not understood: {line}")
                 report["units"][words[2]] = [float(value) for value in words[3:]]
-            elif key in ("window_s", "missing_pins", "cells", "cells_without_unit"):
+            elif key in ("window_s", "missing_pins", "capped_pins", "cells", "cells_without_unit"):
                 report[key] = float(words[2])
         elif words[0] == "POWER" and words[1:] == ["end"]:
             report["end"] = True
@@ -47,13 +47,15 @@ def parse(path):
     for group in GROUPS:
         if group not in report["groups"]:
             raise ReportError(f"{path}: no {group} row in the power report")
-    for key in ("window_s", "missing_pins", "cells", "cells_without_unit", "end"):
+    for key in ("window_s", "missing_pins", "capped_pins", "cells", "cells_without_unit", "end"):
         if key not in report:
             raise ReportError(f"{path}: no {key} in the report")
     if not report["units"]:
         raise ReportError(f"{path}: no breakdown by unit")
     if report["missing_pins"] != 0:
         raise ReportError(f"{path}: {int(report['missing_pins'])} annotated pins not in the netlist")
+    if report["capped_pins"] != 0:
+        raise ReportError(f"{path}: {int(report['capped_pins'])} pins hold less activity than the dump")
     if report["cells_without_unit"] != 0:
         raise ReportError(f"{path}: {int(report['cells_without_unit'])} cells without a unit")
 
