@@ -165,4 +165,4 @@ empty band at the nominal rate    ``test-top-capacity``   samples 1,024 to 2,943
 
 The noise test runs near the scanner rate (64 to 104 cycles per sample), where the scanner works about half of the time. The third case shows the same empty band at 833 cycles per sample and is reported beside the required one.
 
-Every register output, clock gate pin, macro pin and input port of the netlist (the state nets) gets the density and duty of the RTL signal of the same name, and OpenSTA propagates activity through the rest of the logic. The netlist has no clock tree, so the gated clock nets are given a transition of 0.2 ns, as a built tree would have. With the transition computed for a single gate driving a whole unit, OpenSTA would cap their activity at a few percent of the clock rate. A cell without a name of its own is counted with the unit whose cells it feeds. The target fails when more than 0.5% of the state nets find no signal, when an annotated pin is not in the netlist or holds less activity than the dump, when the report lacks the clock, sequential, combinational, macro or total row or the breakdown by unit, when the units do not add up to the total within 1%, or when the ratio is above 20%. Propagation assumes independent inputs and no glitches, so combinational power is an estimate. A netlist simulation of the empty band would check it.
+Every register output, clock gate pin, macro pin and input port of the netlist (the state nets) gets the density and duty of the RTL signal of the same name, and OpenSTA propagates activity through the rest of the logic. The netlist has no clock tree, so the gated clock nets are given a transition of 0.2 ns, as a built tree would have. With the transition computed for a single gate driving a whole unit, OpenSTA would cap a gated clock at a few percent of the clock rate. OpenSTA does not carry activity from a macro's clock to its outputs, so the read data nets of the macros keep no activity. Their switching and the logic that only they drive are missing from the figures, and the report counts those pins. A cell without a name of its own is counted with the unit whose cells it feeds. The target fails when more than 0.5% of the state nets find no signal, when an annotated pin is not in the netlist or holds less activity than the dump, when the report lacks the clock, sequential, combinational, macro or total row or the breakdown by unit, when the units do not add up to the total within 1%, or when the ratio is above 20%. Propagation assumes independent inputs and no glitches, so combinational power is an estimate. A netlist simulation of the empty band would check it.

@@ -71,6 +71,7 @@ power-check-netlist:
 power-vcd: $(foreach case,$(POWER_CASES),$(POWER_OUT)/$(case).vcd)
 
 power: power-check-netlist $(foreach case,$(POWER_CASES),$(POWER_OUT)/$(case).power.txt)
+	rm -f $(POWER_OUT)/summary.rst
 	$(POWER_PYTHON) scripts/power_report.py --load $(POWER_OUT)/load.power.txt \
 		--idle $(POWER_OUT)/idle.power.txt --quiet $(POWER_OUT)/quiet.power.txt \
 		--ratio-max $(POWER_RATIO_MAX) \

@@ -11,13 +11,16 @@ read_sdc $::env(POWER_SDC)
 
 # The netlist has no clock tree yet, so each clock gate drives its whole domain from one pin. The
 # transition OpenSTA computes there caps the activity it allows on the net, which then holds the
-# gated clock far below the clock rate. The gate outputs and their loads get the transition of a
-# built tree instead. This must come before the activities are first evaluated.
-set clock_tree_transition 0.2
-foreach gate [get_cells -quiet -filter "ref_name =~ sg13g2_*lgcp*" *] {
-  set gated_clock [get_pins -of_objects $gate -filter "direction == output"]
-  set_assigned_transition -rise -fall $clock_tree_transition \
-    [get_pins -of_objects [get_nets -of_objects $gated_clock]]
+# gated clock far below the clock rate. These nets get the transition of a built tree instead.
+# This must come before the activities are first evaluated.
+set assumed_transition 0.2
+foreach cell [get_cells -quiet -filter "ref_name =~ sg13g2_*lgcp*" *] {
+  foreach output [get_pins -quiet -of_objects $cell -filter "direction == output"] {
+    set net [get_nets -quiet -of_objects $output]
+    if {[llength $net] == 1} {
+      set_assigned_transition -rise -fall $assumed_transition [get_pins -of_objects $net]
+    }
+  }
 }
 
 # ACTIVITY
@@ -60,13 +63,20 @@ puts "POWER missing_pins $missing"
 # DESIGN REPORT
 
 report_power -digits 4
-# OpenSTA lowers an activity that its transition time cannot carry. Such a pin would not hold the
-# activity of the dump, so the pins are counted.
+# OpenSTA lowers an activity that its transition time cannot carry, and it never carries
+# activity from a macro's clock to its outputs, so the read data of a macro keeps none. Pins that
+# hold less activity than the dump are counted, the macro outputs apart.
 set capped 0
+set macro_outputs 0
 foreach entry $annotated {
   lassign $entry pin density
   set applied [lindex [get_property $pin activity] 0]
   if {$applied < 0.99 * $density} {
+    set ref [get_property [get_cells -of_objects $pin] ref_name]
+    if {[string match "RM_IHPSG13*" $ref] && [get_property $pin direction] eq "output"} {
+      incr macro_outputs
+      continue
+    }
     incr capped
     if {$capped <= 10} {
       puts "POWER capped [get_full_name $pin] $density $applied"
@@ -74,6 +84,7 @@ foreach entry $annotated {
   }
 }
 puts "POWER capped_pins $capped"
+puts "POWER macro_outputs_without_activity $macro_outputs"
 
 puts "POWER annotation begin"
 report_activity_annotation

@@ -29,7 +29,8 @@ def parse(path):
                 if len(words) != 3 + len(CLASSES):
                     raise ReportError(f"{path}: unit line not understood: {line}")
                 report["units"][words[2]] = [float(value) for value in words[3:]]
-            elif key in ("window_s", "missing_pins", "capped_pins", "cells", "cells_without_unit"):
+            elif key in ("window_s", "missing_pins", "capped_pins", "macro_outputs_without_activity",
+                         "cells", "cells_without_unit"):
                 report[key] = float(words[2])
         elif words[0] == "POWER" and words[1:] == ["end"]:
             report["end"] = True
@@ -47,7 +48,8 @@ def parse(path):
     for group in GROUPS:
         if group not in report["groups"]:
             raise ReportError(f"{path}: no {group} row in the power report")
-    for key in ("window_s", "missing_pins", "capped_pins", "cells", "cells_without_unit", "end"):
+    for key in ("window_s", "missing_pins", "capped_pins", "macro_outputs_without_activity",
+                "cells", "cells_without_unit", "end"):
         if key not in report:
             raise ReportError(f"{path}: no {key} in the report")
     if not report["units"]:
@@ -121,6 +123,8 @@ def main():
     for name, report in cases:
         for origin, count in report["annotation"]:
             annotation_rows.append([name, origin, count])
+        annotation_rows.append([name, "macro outputs without activity",
+                                int(report["macro_outputs_without_activity"])])
 
     lines = [
         "Power at the typical corner",
