@@ -55,7 +55,6 @@ module cbd_allocator #(
   localparam int unsigned CountW = cbd_pkg::CountW;
   localparam int unsigned FrameShift = 7;  // 128 samples per frame
   localparam int unsigned FullFrameW = CountW - FrameShift;
-  localparam int unsigned EntryW = (NumEntries > 1) ? $clog2(NumEntries) : 1;
   localparam int unsigned SegmentW = 2;
   localparam int unsigned FifoW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
   localparam int unsigned LastW = 2;
@@ -147,9 +146,9 @@ module cbd_allocator #(
   logic                          band_hit_q;
   logic        [   SegmentW-1:0] band_index_q;
   logic                          match_hit_q;
-  logic        [     EntryW-1:0] match_index_q;
+  logic        [ NumEntries-1:0] match_first_q;  // one-hot
   logic                          free_hit_q;
-  logic        [     EntryW-1:0] free_index_q;
+  logic        [ NumEntries-1:0] free_first_q;  // one-hot
 
   // SEGMENT LOOKUP
 
@@ -183,9 +182,9 @@ module cbd_allocator #(
 
   logic [NumEntries-1:0] match;
   logic                  match_hit;
-  logic [    EntryW-1:0] match_index;
+  logic [NumEntries-1:0] match_first;
   logic                  free_hit;
-  logic [    EntryW-1:0] free_index;
+  logic [NumEntries-1:0] free_first;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
@@ -197,19 +196,21 @@ module cbd_allocator #(
     end
   end
 
+  // The lowest match and the lowest free entry are kept one-hot, so that no entry is ever
+  // selected by an index past the end of the 48-entry table.
   always_comb begin
     match_hit   = 1'b0;
-    match_index = '0;
+    match_first = '0;
     free_hit    = 1'b0;
-    free_index  = '0;
+    free_first  = '0;
     for (int e = NumEntries - 1; e >= 0; e--) begin
       if (match[e]) begin
         match_hit   = 1'b1;
-        match_index = EntryW'(e);
+        match_first = NumEntries'(1) << e;
       end
       if (tones_q[e].state == EntryFree) begin
         free_hit   = 1'b1;
-        free_index = EntryW'(e);
+        free_first = NumEntries'(1) << e;
       end
     end
   end
@@ -234,26 +235,21 @@ module cbd_allocator #(
   logic           [cbd_pkg::PayloadW-1:0] confirm_payload;
   logic                                   context_free;
   logic           [             CtxW-1:0] context_index;
+  entry_t                                 matched;
 
-  // The table has no power-of-two size, so the entry is selected by a compare per entry
   always_comb begin
-    matched_state = EntryFree;
-    matched_tone  = '0;
-    matched_age   = '0;
-    matched_guard = '0;
-    matched_rate  = cbd_pkg::Rate2400;
-    matched_power = '0;
+    matched = '0;
     for (int e = 0; e < NumEntries; e++) begin
-      if (match_index_q == EntryW'(e)) begin
-        matched_state = tones_q[e].state;
-        matched_tone  = tones_q[e].tone;
-        matched_age   = tones_q[e].age;
-        matched_guard = tones_q[e].guard;
-        matched_rate  = tones_q[e].rate;
-        matched_power = tones_q[e].power;
-      end
+      matched = matched | (tones_q[e] & {$bits(entry_t) {match_first_q[e]}});
     end
   end
+
+  assign matched_state = matched.state;
+  assign matched_tone = matched.tone;
+  assign matched_age = matched.age;
+  assign matched_guard = matched.guard;
+  assign matched_rate = matched.rate;
+  assign matched_power = matched.power;
 
   // A stronger sighting while pending moves the tone before the confirmation looks at it
   assign stronger = (matched_state == EntryPending) && (peak_power_q > matched_power);
@@ -366,6 +362,39 @@ module cbd_allocator #(
     end
   end
 
+  // MERGED AND NEW ENTRY
+
+  entry_t updated;
+  entry_t fresh;
+
+  always_comb begin
+    updated      = matched;
+    updated.last = '0;
+    if (stronger) begin
+      updated.tone  = peak_tone_q;
+      updated.power = peak_power_q;
+    end
+    if (confirm) begin
+      if (!alloc_enable_q || !confirm_band_hit) begin
+        updated.state = EntryIgnored;
+      end else if (context_free) begin
+        updated.state = EntryTracked;
+        updated.ctx   = context_index;
+      end else begin
+        updated.state = EntryDropped;
+      end
+    end
+  end
+
+  always_comb begin
+    fresh       = '0;
+    fresh.state = alloc_enable_q ? EntryPending : EntryIgnored;
+    fresh.tone  = peak_tone_q;
+    fresh.power = peak_power_q;
+    fresh.guard = guard_q;
+    fresh.rate  = segments_q[band_index_q].rate;
+  end
+
   // NEXT STATE
 
   always_comb begin
@@ -398,38 +427,31 @@ module cbd_allocator #(
           events_d.out_of_band = 1'b1;
         end else if (match_hit_q) begin
           events_d.merge = 1'b1;
-          tones_d[match_index_q].last = '0;
-          if (stronger) begin
-            tones_d[match_index_q].tone  = peak_tone_q;
-            tones_d[match_index_q].power = peak_power_q;
-          end
           if (confirm) begin
             if (!alloc_enable_q || !confirm_band_hit) begin
-              tones_d[match_index_q].state = EntryIgnored;
               events_d.ignored = 1'b1;
             end else begin
               events_d.detection = 1'b1;
               if (context_free) begin
-                tones_d[match_index_q].state = EntryTracked;
-                tones_d[match_index_q].ctx = context_index;
                 busy_d[context_index] = 1'b1;
                 token_load = 1'b1;
               end else begin
-                tones_d[match_index_q].state = EntryDropped;
                 events_d.drop = 1'b1;
               end
             end
           end
+          for (int e = 0; e < NumEntries; e++) begin
+            if (match_first_q[e]) begin
+              tones_d[e] = updated;
+            end
+          end
         end else if (free_hit_q) begin
-          tones_d[free_index_q].state = alloc_enable_q ? EntryPending : EntryIgnored;
-          tones_d[free_index_q].tone = peak_tone_q;
-          tones_d[free_index_q].power = peak_power_q;
-          tones_d[free_index_q].last = '0;
-          tones_d[free_index_q].age = '0;
-          tones_d[free_index_q].guard = guard_q;
-          tones_d[free_index_q].rate = segments_q[band_index_q].rate;
-          tones_d[free_index_q].ctx = '0;
           events_d.ignored = !alloc_enable_q;
+          for (int e = 0; e < NumEntries; e++) begin
+            if (free_first_q[e]) begin
+              tones_d[e] = fresh;
+            end
+          end
         end else begin
           events_d.tone_full = 1'b1;
         end
@@ -499,16 +521,16 @@ module cbd_allocator #(
       band_hit_q    <= 1'b0;
       band_index_q  <= '0;
       match_hit_q   <= 1'b0;
-      match_index_q <= '0;
+      match_first_q <= '0;
       free_hit_q    <= 1'b0;
-      free_index_q  <= '0;
+      free_first_q  <= '0;
     end else if (state_q == StLookup) begin
       band_hit_q    <= band_hit;
       band_index_q  <= band_index;
       match_hit_q   <= match_hit;
-      match_index_q <= match_index;
+      match_first_q <= match_first;
       free_hit_q    <= free_hit;
-      free_index_q  <= free_index;
+      free_first_q  <= free_first;
     end
   end
 
