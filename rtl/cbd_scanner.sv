@@ -18,7 +18,7 @@ module cbd_scanner #(
     input logic [cbd_pkg::CountW-1:0] count_i,
     input logic                       tick_i,
 
-    // Register values, taken at the tick
+    // Register snapshot of the latest tick
     input logic      enable_i,
     input scan_cfg_t cfg_i,
 
@@ -74,25 +74,26 @@ module cbd_scanner #(
   // FRAME CONTROL, FREE-RUNNING CLOCK
 
   // A ticked frame waits in pending until the engine is free. If the next tick finds it still
-  // waiting, it is dropped as late and the learning period starts again.
-  logic                         pending_q;
-  logic      [FrameNumberW-1:0] pending_frame_q;
-  scan_cfg_t                    snapshot_q;
-  logic      [      LearnW-1:0] learn_q;  // L of the next frame
-  logic      [             1:0] slot_q;  // history slot of the next frame
-  logic                         busy_q;
-  logic                         start;
-  logic                         late;
-  logic                         engine_done;
+  // waiting, it is dropped as late and the learning period starts again. The snapshot of a tick
+  // is seen from the cycle after it, so a frame ticked with the enable clear is dropped there.
+  logic                    pending_q;
+  logic [FrameNumberW-1:0] pending_frame_q;
+  logic [      LearnW-1:0] learn_q;  // L of the next frame
+  logic [             1:0] slot_q;  // history slot of the next frame
+  logic                    busy_q;
+  logic                    start;
+  logic                    late;
+  logic                    disabled;
+  logic                    engine_done;
 
-  assign start = pending_q && !busy_q;
-  assign late  = tick_i && pending_q && !start;
+  assign start    = pending_q && enable_i && !busy_q;
+  assign late     = tick_i && pending_q && !start;
+  assign disabled = pending_q && !enable_i && !tick_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q       <= 1'b0;
       pending_frame_q <= '0;
-      snapshot_q      <= '0;
       learn_q         <= '0;
       slot_q          <= '0;
       busy_q          <= 1'b0;
@@ -105,19 +106,23 @@ module cbd_scanner #(
       end else if (engine_done) begin
         busy_q <= 1'b0;
       end
+
       // A disabled tick clears the learning count, so setting the enable again restarts it
+      if (disabled) begin
+        pending_q <= 1'b0;
+        learn_q   <= '0;
+      end
       if (tick_i) begin
-        snapshot_q      <= cfg_i;
-        pending_q       <= enable_i;
+        pending_q       <= 1'b1;
         pending_frame_q <= count_i[CountW-1:FrameStepW] - 1'b1;
-        if (late || !enable_i) begin
+        if (late) begin
           learn_q <= '0;
         end
       end
     end
   end
 
-  assign learning_o   = (learn_q < LearnW'(MinLearn)) || (learn_q < snapshot_q.learn_frames);
+  assign learning_o   = (learn_q < LearnW'(MinLearn)) || (learn_q < cfg_i.learn_frames);
   assign late_event_o = late;
 
   // CLOCK GATE
@@ -180,7 +185,7 @@ module cbd_scanner #(
   always_ff @(posedge clk_engine) begin
     if (start) begin
       frame_q       <= pending_frame_q;
-      settings_q    <= snapshot_q;
+      settings_q    <= cfg_i;
       frame_learn_q <= learn_q;
       frame_slot_q  <= slot_q;
     end
@@ -380,10 +385,14 @@ module cbd_scanner #(
   else $error("cbd_scanner: unknown control input");
 
   settings_known_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !$isunknown(
-      {enable_i, cfg_i, count_i}
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> !$isunknown(
+      {enable_i, cfg_i}
   ))
-  else $error("cbd_scanner: unknown settings or count at the tick");
+  else $error("cbd_scanner: unknown settings for a pending frame");
+
+  count_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !$isunknown(count_i))
+  else $error("cbd_scanner: unknown count at the tick");
 `endif
 
 endmodule

@@ -53,8 +53,6 @@ module cbd_top #(
 
   logic [CountW-1:0] write_count;
   logic              frame_tick;
-  logic              scan_tick_q;  // frame tick, one cycle after the register snapshot
-  logic [CountW-1:0] scan_count_q;  // write count of the same cycle as scan_tick_q
 
   logic      scan_req_valid;
   logic      scan_req_ready;
@@ -167,20 +165,6 @@ module cbd_top #(
 
   // BAND SCANNER
 
-  // The register unit latches the frame's settings at the tick, and the scanner latches what
-  // it is given at its own tick. Delaying the scanner's tick by one cycle makes it take the
-  // settings of its own frame rather than those of the previous one. The count is delayed
-  // with it, because the scanner numbers the frame from the count at its tick.
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_tick_q  <= 1'b0;
-      scan_count_q <= '0;
-    end else begin
-      scan_tick_q  <= frame_tick;
-      scan_count_q <= write_count;
-    end
-  end
-
   cbd_scanner #(
       .Cfg       (Cfg),
       .req_t     (ring_req_t),
@@ -191,8 +175,8 @@ module cbd_top #(
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .test_en_i       (1'b0),
-      .count_i         (scan_count_q),
-      .tick_i          (scan_tick_q),
+      .count_i         (write_count),
+      .tick_i          (frame_tick),
       .enable_i        (scan_enable),
       .cfg_i           (scan_cfg),
       .ring_req_valid_o(scan_req_valid),

@@ -39,6 +39,8 @@ module tb_cbd_scanner;
   ring_rsp_t                fetch_rsp;
   logic                     enable;
   scan_cfg_t                cfg;
+  logic                     snap_enable;
+  scan_cfg_t                snap_cfg;
   logic                     peak_valid;
   logic                     peak_ready;
   peak_t                    peak;
@@ -88,8 +90,8 @@ module tb_cbd_scanner;
       .test_en_i       (1'b0),
       .count_i         (count),
       .tick_i          (tick),
-      .enable_i        (enable),
-      .cfg_i           (cfg),
+      .enable_i        (snap_enable),
+      .cfg_i           (snap_cfg),
       .ring_req_valid_o(scan_req_valid),
       .ring_req_ready_i(scan_req_ready),
       .ring_req_o      (scan_req),
@@ -972,6 +974,17 @@ module tb_cbd_scanner;
   initial begin
     do @(posedge clk); while (cycle < watchdog_cycles);
     $fatal(1, "tb_cbd_scanner: watchdog after %0d cycles", watchdog_cycles);
+  end
+
+  // The register unit's snapshot, taken at the tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_enable <= 1'b0;
+      snap_cfg    <= '0;
+    end else if (tick) begin
+      snap_enable <= enable;
+      snap_cfg    <= cfg;
+    end
   end
 
 endmodule

@@ -115,7 +115,6 @@ module tb_cbd_scanner_model;
   logic [CountW-1:0] count;
   logic ring_tick;
   logic scan_tick;
-  logic [CountW-1:0] scan_count;
   logic [FrameW-1:0] ring_frame;
 
   logic scan_req_valid;
@@ -129,6 +128,8 @@ module tb_cbd_scanner_model;
 
   logic enable = 1'b0;
   scan_cfg_t cfg;
+  logic snap_enable;
+  scan_cfg_t snap_cfg;
 
   logic peak_valid;
   logic peak_ready = 1'b1;
@@ -175,27 +176,14 @@ module tb_cbd_scanner_model;
       .fetch_rsp_o      (fetch_rsp)
   );
 
-  // The scanner gets the ring's tick one cycle late, as in the block, and the count is delayed
-  // with it. With the count taken straight from the ring the scanner numbers every frame one high
-  // and reads samples that are not yet written.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_tick  <= 1'b0;
-      scan_count <= '0;
-    end else begin
-      scan_tick  <= ring_tick;
-      scan_count <= count;
-    end
-  end
-
   cbd_scanner i_scanner (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .test_en_i       (1'b0),
-      .count_i         (scan_count),
-      .tick_i          (scan_tick),
-      .enable_i        (enable),
-      .cfg_i           (cfg),
+      .count_i         (count),
+      .tick_i          (ring_tick),
+      .enable_i        (snap_enable),
+      .cfg_i           (snap_cfg),
       .ring_req_valid_o(scan_req_valid),
       .ring_req_ready_i(scan_req_ready),
       .ring_req_o      (scan_req),
@@ -306,7 +294,7 @@ module tb_cbd_scanner_model;
     if (rst_n && scan_tick) begin
       if (pushed < Bins || (pushed - Bins) % FrameStep != 0)
         fail($sformatf("tick after %0d samples", pushed));
-      else if (enable) model_frame((pushed - Bins) / FrameStep, cfg);
+      else if (snap_enable) model_frame((pushed - Bins) / FrameStep, snap_cfg);
     end
   end
 
@@ -634,7 +622,7 @@ module tb_cbd_scanner_model;
            ));
   endtask
 
-  // Settings changed every frame or two, at the edge that starts the scanner's tick cycle, at
+  // Settings changed every frame or two, at the edge that starts the tick cycle, at
   // the edge that ends it, or between ticks, with tones coming and going
   function automatic scan_cfg_t random_settings();
     scan_cfg_t next;
@@ -729,6 +717,22 @@ module tb_cbd_scanner_model;
     if (errors == 0) $display("PASS %s", case_name);
     else $display("FAIL %s", case_name);
     $finish;
+  end
+
+  // The scanner takes the register unit's snapshot of the tick. The model runs a frame one cycle
+  // after its tick, once the tick's sample is counted in pushed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_tick   <= 1'b0;
+      snap_enable <= 1'b0;
+      snap_cfg    <= '0;
+    end else begin
+      scan_tick <= ring_tick;
+      if (ring_tick) begin
+        snap_enable <= enable;
+        snap_cfg    <= cfg;
+      end
+    end
   end
 
 endmodule
