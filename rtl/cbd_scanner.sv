@@ -38,23 +38,7 @@ module cbd_scanner #(
     output logic learning_o,
     output logic peak_event_o,
     output logic frame_event_o,
-    output logic late_event_o,
-
-    // Bin pass observation for the unit testbench, left open in the block
-    output logic                              obs_valid_o,
-    output logic        [cbd_pkg::FrameW-1:0] obs_frame_o,
-    output logic        [                7:0] obs_learn_o,
-    output logic        [                7:0] obs_bin_o,
-    output logic signed [               15:0] obs_xr_o,
-    output logic signed [               15:0] obs_xi_o,
-    output logic        [               31:0] obs_power_o,
-    output logic        [cbd_pkg::PowerW-1:0] obs_sum_o,
-    output logic        [cbd_pkg::PowerW-1:0] obs_floor_o,
-    output logic        [                5:0] obs_hot_o,
-    output logic                              obs_alpha_o,
-    output logic                              obs_near_o,
-    output logic                              obs_peak_o,
-    output logic signed [ cbd_pkg::ToneW-1:0] obs_tone_o
+    output logic late_event_o
 );
 
   import cbd_pkg::*;
@@ -281,23 +265,9 @@ module cbd_scanner #(
       .mul_p_i     (mul_p),
       .push_valid_o(push_valid),
       .push_ready_i(push_ready),
-      .push_o      (push),
-      .obs_valid_o (obs_valid_o),
-      .obs_bin_o   (obs_bin_o),
-      .obs_xr_o    (obs_xr_o),
-      .obs_xi_o    (obs_xi_o),
-      .obs_power_o (obs_power_o),
-      .obs_sum_o   (obs_sum_o),
-      .obs_floor_o (obs_floor_o),
-      .obs_hot_o   (obs_hot_o),
-      .obs_alpha_o (obs_alpha_o),
-      .obs_near_o  (obs_near_o),
-      .obs_peak_o  (obs_peak_o),
-      .obs_tone_o  (obs_tone_o)
+      .push_o      (push)
   );
 
-  assign obs_frame_o   = frame_q[FrameW-1:0];
-  assign obs_learn_o   = frame_learn_q;
   assign frame_event_o = engine_done;
 
   // PEAK FIFO, FREE-RUNNING CLOCK

@@ -28,21 +28,7 @@ module cbd_scanner_bins #(
     // Peaks and frame markers
     output logic  push_valid_o,
     input  logic  push_ready_i,
-    output peak_t push_o,
-
-    // Observation, one beat per bin
-    output logic                              obs_valid_o,
-    output logic        [                7:0] obs_bin_o,
-    output logic signed [               15:0] obs_xr_o,
-    output logic signed [               15:0] obs_xi_o,
-    output logic        [               31:0] obs_power_o,
-    output logic        [cbd_pkg::PowerW-1:0] obs_sum_o,
-    output logic        [cbd_pkg::PowerW-1:0] obs_floor_o,
-    output logic        [                5:0] obs_hot_o,
-    output logic                              obs_alpha_o,
-    output logic                              obs_near_o,
-    output logic                              obs_peak_o,
-    output logic signed [ cbd_pkg::ToneW-1:0] obs_tone_o
+    output peak_t push_o
 );
 
   import cbd_pkg::*;
@@ -91,15 +77,12 @@ module cbd_scanner_bins #(
   } record_t;
 
   typedef struct packed {
-    logic [BinW-1:0]          bin;
-    logic signed [ValueW-1:0] xr;
-    logic signed [ValueW-1:0] xi;
-    logic [BinPowerW-1:0]     power;
-    logic [PowerW-1:0]        sum;
-    logic [PowerW-1:0]        floor;     // before this frame's update
-    logic [HotW-1:0]          hot;       // before this frame's update
-    logic                     alpha;     // alpha test passed
-    logic [ScaledW-1:0]       shoulder;  // beta times the lower of this bin and the next
+    logic [BinW-1:0]    bin;
+    logic [PowerW-1:0]  sum;
+    logic [PowerW-1:0]  floor;     // before this frame's update
+    logic [HotW-1:0]    hot;       // before this frame's update
+    logic               alpha;     // alpha test passed
+    logic [ScaledW-1:0] shoulder;  // beta times the lower of this bin and the next
   } entry_t;
 
   state_e             state_q;
@@ -187,8 +170,6 @@ module cbd_scanner_bins #(
   record_t                     read_record_q;
   logic        [BinPowerW-1:0] read_oldest_q;
   logic        [BinPowerW-1:0] square_q;
-  logic signed [   ValueW-1:0] hand_xr_q;
-  logic signed [   ValueW-1:0] hand_xi_q;
   record_t                     hand_record_q;
   logic        [BinPowerW-1:0] hand_oldest_q;
 
@@ -208,8 +189,6 @@ module cbd_scanner_bins #(
       end
       if (phase_q == 2'd3 && advance) begin
         hand_bin_q    <= read_bin;
-        hand_xr_q     <= read_xr_q;
-        hand_xi_q     <= read_xi_q;
         hand_power_q  <= square_q + BinPowerW'(mul_p_i);
         hand_record_q <= read_record_q;
         hand_oldest_q <= read_oldest_q;
@@ -273,7 +252,6 @@ module cbd_scanner_bins #(
   logic signed [  DiffW-1:0] slope;
   logic        [   DenW-1:0] curvature;
   logic                      peak_q;
-  logic                      near_q;
   logic        [   HotW-1:0] hot_q;
   logic        [ PowerW-1:0] floor_q;
   logic                      slope_negative_q;
@@ -284,9 +262,6 @@ module cbd_scanner_bins #(
     incoming = saved_q[2'(slot_q-SlotW'(FirstReplaySlot))];
     if (!replay) begin
       incoming.bin      = hand_bin_q;
-      incoming.xr       = hand_xr_q;
-      incoming.xi       = hand_xi_q;
-      incoming.power    = hand_power_q;
       incoming.sum      = sum_q;
       incoming.floor    = hand_record_q.floor;
       incoming.hot      = hand_record_q.hot;
@@ -334,7 +309,6 @@ module cbd_scanner_bins #(
         shoulder_q <= scaled;
       end
       if (phase_q == 2'd1) begin
-        near_q            <= near;
         hot_q             <= new_hot;
         floor_q           <= new_floor;
         slope_negative_q  <= slope[DiffW-1];
@@ -443,21 +417,6 @@ module cbd_scanner_bins #(
   end
 
   assign done_o = (state_q == BinsDone);
-
-  // OBSERVATION
-
-  assign obs_valid_o = decide_active && (phase_q == 2'd3) && commit;
-  assign obs_bin_o = center.bin;
-  assign obs_xr_o = center.xr;
-  assign obs_xi_o = center.xi;
-  assign obs_power_o = center.power;
-  assign obs_sum_o = center.sum;
-  assign obs_floor_o = floor_valid ? center.floor : '0;
-  assign obs_hot_o = hot_q;
-  assign obs_alpha_o = center.alpha;
-  assign obs_near_o = near_q;
-  assign obs_peak_o = peak_q;
-  assign obs_tone_o = peak_q ? tone : '0;
 
   logic unused_bits;
   assign unused_bits = ^{divide_done, center.shoulder, mul_p_i[OperandW*2-1:BinPowerW]};

@@ -190,21 +190,7 @@ module cbd_top #(
       .learning_o      (scan_learning),
       .peak_event_o    (),
       .frame_event_o   (scan_frame_event),
-      .late_event_o    (scan_late_event),
-      .obs_valid_o     (),
-      .obs_frame_o     (),
-      .obs_learn_o     (),
-      .obs_bin_o       (),
-      .obs_xr_o        (),
-      .obs_xi_o        (),
-      .obs_power_o     (),
-      .obs_sum_o       (),
-      .obs_floor_o     (),
-      .obs_hot_o       (),
-      .obs_alpha_o     (),
-      .obs_near_o      (),
-      .obs_peak_o      (),
-      .obs_tone_o      ()
+      .late_event_o    (scan_late_event)
   );
 
   // CONTEXT ALLOCATOR

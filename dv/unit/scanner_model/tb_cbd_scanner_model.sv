@@ -195,21 +195,7 @@ module tb_cbd_scanner_model;
       .learning_o      (learning),
       .peak_event_o    (peak_event),
       .frame_event_o   (frame_event),
-      .late_event_o    (late_event),
-      .obs_valid_o     (obs_valid),
-      .obs_frame_o     (obs_frame),
-      .obs_learn_o     (obs_learn),
-      .obs_bin_o       (obs_bin),
-      .obs_xr_o        (obs_xr),
-      .obs_xi_o        (obs_xi),
-      .obs_power_o     (obs_power),
-      .obs_sum_o       (obs_sum),
-      .obs_floor_o     (obs_floor),
-      .obs_hot_o       (obs_hot),
-      .obs_alpha_o     (obs_alpha),
-      .obs_near_o      (obs_near),
-      .obs_peak_o      (obs_peak),
-      .obs_tone_o      (obs_tone)
+      .late_event_o    (late_event)
   );
 
   // TESTBENCH STATE
@@ -734,5 +720,41 @@ module tb_cbd_scanner_model;
       end
     end
   end
+
+  // BIN PASS, READ FROM INSIDE THE SCANNER
+
+  // FFT output and power of each bin as it enters the window, because the window carries
+  // neither past the power stage
+  logic signed [15:0] bin_xr[Bins];
+  logic signed [15:0] bin_xi[Bins];
+  logic [31:0] bin_power[Bins];
+
+  always @(posedge clk) begin
+    if (i_scanner.u_bins.state_q == 2'd2) begin
+      if (i_scanner.u_bins.phase_q == 2'd3 && i_scanner.u_bins.advance &&
+          i_scanner.u_bins.read_active) begin
+        bin_xr[i_scanner.u_bins.read_bin] = i_scanner.u_bins.read_xr_q;
+        bin_xi[i_scanner.u_bins.read_bin] = i_scanner.u_bins.read_xi_q;
+      end
+      if (i_scanner.u_bins.phase_q == 2'd2 && i_scanner.u_bins.write_history)
+        bin_power[i_scanner.u_bins.hand_bin_q] = i_scanner.u_bins.hand_power_q;
+    end
+  end
+
+  assign obs_valid = i_scanner.u_bins.decide_active && i_scanner.u_bins.phase_q == 2'd3 &&
+      i_scanner.u_bins.commit;
+  assign obs_frame = i_scanner.frame_q[FrameW-1:0];
+  assign obs_learn = i_scanner.frame_learn_q;
+  assign obs_bin = i_scanner.u_bins.center.bin;
+  assign obs_xr = bin_xr[obs_bin];
+  assign obs_xi = bin_xi[obs_bin];
+  assign obs_power = bin_power[obs_bin];
+  assign obs_sum = i_scanner.u_bins.center.sum;
+  assign obs_floor = i_scanner.u_bins.floor_valid ? i_scanner.u_bins.center.floor : '0;
+  assign obs_hot = i_scanner.u_bins.hot_q;
+  assign obs_alpha = i_scanner.u_bins.center.alpha;
+  assign obs_near = i_scanner.u_bins.near;
+  assign obs_peak = i_scanner.u_bins.peak_q;
+  assign obs_tone = i_scanner.u_bins.peak_q ? i_scanner.u_bins.tone : '0;
 
 endmodule
