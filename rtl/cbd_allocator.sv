@@ -331,34 +331,66 @@ module cbd_allocator #(
   assign frame_step = peak_frame_q - frame_q;
   assign step = (frame_step > FrameW'(AgeMax)) ? StepW'(AgeMax) : StepW'(frame_step);
 
-  assign release_head = releases_q[release_head_q];
+  // The release state always comes before the aging, so the frame figures of the marker are
+  // registered there and the aging and the start figures start from flops.
+  logic [FullFrameW-1:0] marker_frame_q;
+  logic [     StepW-1:0] step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_frame_q <= '0;
+      step_q         <= '0;
+    end else if (state_q == StRelease) begin
+      marker_frame_q <= marker_frame;
+      step_q         <= step;
+    end
+  end
+
+  assign release_head  = releases_q[release_head_q];
   assign release_slack = peak_frame_q - release_head.frame;
-  assign release_due = (release_count_q != '0) && (release_slack >= 0);
+  assign release_due   = (release_count_q != '0) && (release_slack >= 0);
 
   // AGING
 
   entry_t [NumEntries-1:0] aged;
+  logic   [NumEntries-1:0] expiring;
+  logic   [NumEntries-1:0] expiring_q;
   logic   [  ExpiredW-1:0] expired;
 
   always_comb begin
-    aged    = tones_q;
-    expired = '0;
+    aged     = tones_q;
+    expiring = '0;
     for (int e = 0; e < NumEntries; e++) begin
       logic [StepW-1:0] since_last;
       logic [StepW-1:0] since_first;
-      since_last  = StepW'(tones_q[e].last) + step;
-      since_first = StepW'(tones_q[e].age) + step;
+      since_last  = StepW'(tones_q[e].last) + step_q;
+      since_first = StepW'(tones_q[e].age) + step_q;
       if (tones_q[e].state != EntryFree) begin
         if (since_last > StepW'(LastMax)) begin
           aged[e].state = EntryFree;
-          if (tones_q[e].state == EntryPending) begin
-            expired = expired + 1'b1;
-          end
+          expiring[e]   = (tones_q[e].state == EntryPending);
         end else begin
           aged[e].last = LastW'(since_last);
           aged[e].age  = (since_first > StepW'(AgeMax)) ? AgeMax : AgeW'(since_first);
         end
       end
+    end
+  end
+
+  // The expired entries are counted in the cycle after the aging, which keeps the count off the
+  // path of the aging.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expiring_q <= '0;
+    end else begin
+      expiring_q <= (state_q == StAge) ? expiring : '0;
+    end
+  end
+
+  always_comb begin
+    expired = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      expired = expired + ExpiredW'(expiring_q[e]);
     end
   end
 
@@ -402,7 +434,7 @@ module cbd_allocator #(
     tones_d     = tones_q;
     busy_d      = busy_q;
     events_d    = '0;
-    expired_d   = '0;
+    expired_d   = expired;
     token_load  = 1'b0;
     release_pop = 1'b0;
 
@@ -481,13 +513,13 @@ module cbd_allocator #(
 
       StAge: begin
         tones_d = aged;
-        expired_d = expired;
-        events_d.expired = (expired != '0);
         state_d = StIdle;
       end
 
       default: state_d = StIdle;
     endcase
+
+    events_d.expired = (expiring_q != '0);
   end
 
   assign peak_ready_o = (state_q == StIdle) || (state_q == StApply);
@@ -552,8 +584,8 @@ module cbd_allocator #(
       segments_q      <= segments_i;
       burst_cfg_q     <= burst_cfg_i;
       frame_q         <= peak_frame_q;
-      estimate_base_q <= (CountW + 1)'({marker_frame, 7'd0}) - (CountW + 1)'(EstimateOffset);
-      start_floor_q   <= (CountW + 1)'({marker_frame, 7'd0}) - (CountW + 1)'(BacklogLimit);
+      estimate_base_q <= (CountW + 1)'({marker_frame_q, 7'd0}) - (CountW + 1)'(EstimateOffset);
+      start_floor_q   <= (CountW + 1)'({marker_frame_q, 7'd0}) - (CountW + 1)'(BacklogLimit);
     end
   end
 
@@ -601,7 +633,7 @@ module cbd_allocator #(
   assign busy_o          = busy_q;
   assign events_o        = events_q;
   assign expired_count_o = expired_q;
-  assign quiescent_o     = (state_q == StIdle) && !token_valid_q;
+  assign quiescent_o     = (state_q == StIdle) && !token_valid_q && (expiring_q == '0);
 
   // The sample count within a frame is not used here
   logic unused_inputs;
