@@ -207,6 +207,7 @@ module cbd_scanner_bins #(
   logic               alpha_q;
   logic [FactorW-1:0] factor_a;
   logic [ PowerW-1:0] factor_b;
+  logic [ PowerW-1:0] lower_q;  // lower sum of window entries 0 and 1
   logic [ScaledW-1:0] scaled;
   logic [ScaledW-1:0] sixteen_sum;
 
@@ -217,9 +218,7 @@ module cbd_scanner_bins #(
 
   // One multiplier for beta in phase 0 and alpha in phase 1
   assign factor_a = (phase_q == 2'd0) ? cfg_i.beta : cfg_i.alpha;
-  assign factor_b = (phase_q == 2'd0) ?
-      ((window_q[0].sum < window_q[1].sum) ? window_q[0].sum : window_q[1].sum) :
-      hand_record_q.floor;
+  assign factor_b = (phase_q == 2'd0) ? lower_q : hand_record_q.floor;
   assign scaled = ScaledW'(factor_a) * ScaledW'(factor_b);
 
   always_ff @(posedge clk_i) begin
@@ -248,6 +247,7 @@ module cbd_scanner_bins #(
   logic                      frozen;
   logic signed [  DiffW-1:0] floor_diff;
   logic signed [  DiffW-1:0] floor_step;
+  logic signed [  DiffW-1:0] floor_step_q;
   logic        [ PowerW-1:0] new_floor;
   logic signed [  DiffW-1:0] slope;
   logic        [   DenW-1:0] curvature;
@@ -288,7 +288,7 @@ module cbd_scanner_bins #(
   assign floor_diff = DiffW'(center.sum) - DiffW'(center.floor);
   assign floor_step = floor_diff >>> cfg_i.floor_shift;
   assign new_floor = !floor_valid ? center.sum :
-                     frozen ? center.floor : PowerW'(DiffW'(center.floor) + floor_step);
+                     frozen ? center.floor : PowerW'(DiffW'(center.floor) + floor_step_q);
   assign slope = DiffW'(window_q[1].sum) - DiffW'(window_q[3].sum);
   assign curvature = (DenW'(center.sum) << 2) - (DenW'(window_q[3].sum) << 1) -
                      (DenW'(window_q[1].sum) << 1);
@@ -303,10 +303,13 @@ module cbd_scanner_bins #(
     end
   end
 
+  // The floor step is formed in phase 0 and added in phase 1, which keeps the subtraction, the
+  // shift and the addition off one path. The window holds still from phase 0 to phase 3.
   always_ff @(posedge clk_i) begin
     if (state_q == BinsSlots) begin
       if (phase_q == 2'd0) begin
-        shoulder_q <= scaled;
+        shoulder_q   <= scaled;
+        floor_step_q <= floor_step;
       end
       if (phase_q == 2'd1) begin
         hot_q             <= new_hot;
@@ -315,7 +318,10 @@ module cbd_scanner_bins #(
         slope_magnitude_q <= PowerW'(slope[DiffW-1] ? -slope : slope);
         curvature_q       <= curvature;
       end
+      // The lower of the two entries that will be 0 and 1 after the shift is taken along with
+      // it, so that the compare is not in front of the multiplier in phase 0.
       if (phase_q == 2'd3 && advance) begin
+        lower_q     <= (incoming.sum < window_q[0].sum) ? incoming.sum : window_q[0].sum;
         window_q[0] <= incoming;
         window_q[1] <= window_q[0];
         window_q[2] <= moving;

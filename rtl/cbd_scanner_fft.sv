@@ -187,9 +187,8 @@ module cbd_scanner_fft #(
   logic        [   AddrW-1:0] addr_a;
   logic        [   AddrW-1:0] addr_b;
   logic        [  IndexW-1:0] twiddle_index;
-  logic        [  IndexW-1:0] twiddle_q;
-  logic signed [  ValueW-1:0] cosine;
-  logic signed [  ValueW-1:0] sine;
+  logic signed [  ValueW-1:0] cosine_q;
+  logic signed [  ValueW-1:0] sine_q;
   value_t                     a_q;
   value_t                     a_hold_q;
   value_t                     b_q;
@@ -218,9 +217,6 @@ module cbd_scanner_fft #(
   assign addr_a = ((AddrW'(index) & ~low_mask) << 1) | (AddrW'(index) & low_mask);
   assign addr_b = addr_a | (AddrW'(1) << stage);
   assign twiddle_index = (index & low_mask[IndexW-1:0]) << (StageW'(IndexW) - stage);
-
-  assign cosine = TWIDDLE_COS[twiddle_q];
-  assign sine = TWIDDLE_SIN[twiddle_q];
 
   assign rotated_re = RotatedW'((real_sum_q + (SumW'(1) <<< (TwiddleShift - 1))) >>> TwiddleShift);
   assign rotated_im = RotatedW'((imag_sum_q + (SumW'(1) <<< (TwiddleShift - 1))) >>> TwiddleShift);
@@ -257,7 +253,8 @@ module cbd_scanner_fft #(
         2'd2: begin
           b_q        <= ram_rdata_i;
           imag_sum_q <= imag_sum_q - SumW'(mul_p_i);
-          twiddle_q  <= twiddle_index;
+          cosine_q   <= TWIDDLE_COS[twiddle_index];
+          sine_q     <= TWIDDLE_SIN[twiddle_index];
         end
         2'd3: begin
           real_sum_q <= SumW'(mul_p_i);
@@ -328,13 +325,13 @@ module cbd_scanner_fft #(
         2'd0: begin
           ram_en_o = read_slot;
           mul_a_o  = OperandW'(b_q.im);
-          mul_b_o  = OperandW'(sine);
+          mul_b_o  = OperandW'(sine_q);
         end
         2'd1: begin
           ram_en_o   = read_slot;
           ram_addr_o = addr_b;
           mul_a_o    = OperandW'(b_q.im);
-          mul_b_o    = OperandW'(cosine);
+          mul_b_o    = OperandW'(cosine_q);
         end
         2'd2: begin
           ram_en_o    = write_slot;
@@ -342,7 +339,7 @@ module cbd_scanner_fft #(
           ram_addr_o  = write_a_q;
           ram_wdata_o = out_a_q;
           mul_a_o     = OperandW'(b_q.re);
-          mul_b_o     = OperandW'(sine);
+          mul_b_o     = OperandW'(sine_q);
         end
         2'd3: begin
           ram_en_o    = write_slot;
@@ -350,7 +347,7 @@ module cbd_scanner_fft #(
           ram_addr_o  = write_b_q;
           ram_wdata_o = out_b_q;
           mul_a_o     = OperandW'(b_q.re);
-          mul_b_o     = OperandW'(cosine);
+          mul_b_o     = OperandW'(cosine_q);
         end
       endcase
     end
