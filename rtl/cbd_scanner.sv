@@ -335,10 +335,11 @@ module cbd_scanner #(
   ))
   else $error("cbd_scanner: peak output dropped or changed while waiting");
 
+  // Checked in every pending cycle, because a pending frame can only come from a tick
   frame_written_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   start |-> count_i >= {pending_frame_q, FrameStepW'(0)} + CountW'(FrameLength))
-  else $error("cbd_scanner: frame %0d started before its last sample was written", pending_frame_q);
+                   pending_q |-> count_i >= {pending_frame_q, FrameStepW'(0)} + CountW'(FrameLength))
+  else $error("cbd_scanner: frame %0d pending before its last sample was written", pending_frame_q);
 
   engine_clocked_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_q != EngineIdle |-> engine_enable)
