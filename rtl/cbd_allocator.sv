@@ -55,7 +55,6 @@ module cbd_allocator #(
   localparam int unsigned CountW = cbd_pkg::CountW;
   localparam int unsigned FrameShift = 7;  // 128 samples per frame
   localparam int unsigned FullFrameW = CountW - FrameShift;
-  localparam int unsigned EntryW = (NumEntries > 1) ? $clog2(NumEntries) : 1;
   localparam int unsigned SegmentW = 2;
   localparam int unsigned FifoW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
   localparam int unsigned LastW = 2;
@@ -147,9 +146,9 @@ module cbd_allocator #(
   logic                          band_hit_q;
   logic        [   SegmentW-1:0] band_index_q;
   logic                          match_hit_q;
-  logic        [     EntryW-1:0] match_index_q;
+  logic        [ NumEntries-1:0] match_first_q;  // one-hot
   logic                          free_hit_q;
-  logic        [     EntryW-1:0] free_index_q;
+  logic        [ NumEntries-1:0] free_first_q;  // one-hot
 
   // SEGMENT LOOKUP
 
@@ -183,9 +182,9 @@ module cbd_allocator #(
 
   logic [NumEntries-1:0] match;
   logic                  match_hit;
-  logic [    EntryW-1:0] match_index;
+  logic [NumEntries-1:0] match_first;
   logic                  free_hit;
-  logic [    EntryW-1:0] free_index;
+  logic [NumEntries-1:0] free_first;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
@@ -197,19 +196,21 @@ module cbd_allocator #(
     end
   end
 
+  // The lowest match and the lowest free entry are kept one-hot, so that no entry is ever
+  // selected by an index past the end of the 48-entry table.
   always_comb begin
     match_hit   = 1'b0;
-    match_index = '0;
+    match_first = '0;
     free_hit    = 1'b0;
-    free_index  = '0;
+    free_first  = '0;
     for (int e = NumEntries - 1; e >= 0; e--) begin
       if (match[e]) begin
         match_hit   = 1'b1;
-        match_index = EntryW'(e);
+        match_first = NumEntries'(1) << e;
       end
       if (tones_q[e].state == EntryFree) begin
         free_hit   = 1'b1;
-        free_index = EntryW'(e);
+        free_first = NumEntries'(1) << e;
       end
     end
   end
@@ -234,26 +235,21 @@ module cbd_allocator #(
   logic           [cbd_pkg::PayloadW-1:0] confirm_payload;
   logic                                   context_free;
   logic           [             CtxW-1:0] context_index;
+  entry_t                                 matched;
 
-  // The table has no power-of-two size, so the entry is selected by a compare per entry
   always_comb begin
-    matched_state = EntryFree;
-    matched_tone  = '0;
-    matched_age   = '0;
-    matched_guard = '0;
-    matched_rate  = cbd_pkg::Rate2400;
-    matched_power = '0;
+    matched = '0;
     for (int e = 0; e < NumEntries; e++) begin
-      if (match_index_q == EntryW'(e)) begin
-        matched_state = tones_q[e].state;
-        matched_tone  = tones_q[e].tone;
-        matched_age   = tones_q[e].age;
-        matched_guard = tones_q[e].guard;
-        matched_rate  = tones_q[e].rate;
-        matched_power = tones_q[e].power;
-      end
+      matched = matched | (tones_q[e] & {$bits(entry_t) {match_first_q[e]}});
     end
   end
+
+  assign matched_state = matched.state;
+  assign matched_tone = matched.tone;
+  assign matched_age = matched.age;
+  assign matched_guard = matched.guard;
+  assign matched_rate = matched.rate;
+  assign matched_power = matched.power;
 
   // A stronger sighting while pending moves the tone before the confirmation looks at it
   assign stronger = (matched_state == EntryPending) && (peak_power_q > matched_power);
@@ -335,35 +331,100 @@ module cbd_allocator #(
   assign frame_step = peak_frame_q - frame_q;
   assign step = (frame_step > FrameW'(AgeMax)) ? StepW'(AgeMax) : StepW'(frame_step);
 
-  assign release_head = releases_q[release_head_q];
+  // The release state always comes before the aging, so the frame figures of the marker are
+  // registered there and the aging and the start figures start from flops.
+  logic [FullFrameW-1:0] marker_frame_q;
+  logic [     StepW-1:0] step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_frame_q <= '0;
+      step_q         <= '0;
+    end else if (state_q == StRelease) begin
+      marker_frame_q <= marker_frame;
+      step_q         <= step;
+    end
+  end
+
+  assign release_head  = releases_q[release_head_q];
   assign release_slack = peak_frame_q - release_head.frame;
-  assign release_due = (release_count_q != '0) && (release_slack >= 0);
+  assign release_due   = (release_count_q != '0) && (release_slack >= 0);
 
   // AGING
 
   entry_t [NumEntries-1:0] aged;
+  logic   [NumEntries-1:0] expiring;
+  logic   [NumEntries-1:0] expiring_q;
   logic   [  ExpiredW-1:0] expired;
 
   always_comb begin
-    aged    = tones_q;
-    expired = '0;
+    aged     = tones_q;
+    expiring = '0;
     for (int e = 0; e < NumEntries; e++) begin
       logic [StepW-1:0] since_last;
       logic [StepW-1:0] since_first;
-      since_last  = StepW'(tones_q[e].last) + step;
-      since_first = StepW'(tones_q[e].age) + step;
+      since_last  = StepW'(tones_q[e].last) + step_q;
+      since_first = StepW'(tones_q[e].age) + step_q;
       if (tones_q[e].state != EntryFree) begin
         if (since_last > StepW'(LastMax)) begin
           aged[e].state = EntryFree;
-          if (tones_q[e].state == EntryPending) begin
-            expired = expired + 1'b1;
-          end
+          expiring[e]   = (tones_q[e].state == EntryPending);
         end else begin
           aged[e].last = LastW'(since_last);
           aged[e].age  = (since_first > StepW'(AgeMax)) ? AgeMax : AgeW'(since_first);
         end
       end
     end
+  end
+
+  // The expired entries are counted in the cycle after the aging, which keeps the count off the
+  // path of the aging.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expiring_q <= '0;
+    end else begin
+      expiring_q <= (state_q == StAge) ? expiring : '0;
+    end
+  end
+
+  always_comb begin
+    expired = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      expired = expired + ExpiredW'(expiring_q[e]);
+    end
+  end
+
+  // MERGED AND NEW ENTRY
+
+  entry_t updated;
+  entry_t fresh;
+
+  always_comb begin
+    updated      = matched;
+    updated.last = '0;
+    if (stronger) begin
+      updated.tone  = peak_tone_q;
+      updated.power = peak_power_q;
+    end
+    if (confirm) begin
+      if (!alloc_enable_q || !confirm_band_hit) begin
+        updated.state = EntryIgnored;
+      end else if (context_free) begin
+        updated.state = EntryTracked;
+        updated.ctx   = context_index;
+      end else begin
+        updated.state = EntryDropped;
+      end
+    end
+  end
+
+  always_comb begin
+    fresh       = '0;
+    fresh.state = alloc_enable_q ? EntryPending : EntryIgnored;
+    fresh.tone  = peak_tone_q;
+    fresh.power = peak_power_q;
+    fresh.guard = guard_q;
+    fresh.rate  = segments_q[band_index_q].rate;
   end
 
   // NEXT STATE
@@ -373,7 +434,7 @@ module cbd_allocator #(
     tones_d     = tones_q;
     busy_d      = busy_q;
     events_d    = '0;
-    expired_d   = '0;
+    expired_d   = expired;
     token_load  = 1'b0;
     release_pop = 1'b0;
 
@@ -398,38 +459,31 @@ module cbd_allocator #(
           events_d.out_of_band = 1'b1;
         end else if (match_hit_q) begin
           events_d.merge = 1'b1;
-          tones_d[match_index_q].last = '0;
-          if (stronger) begin
-            tones_d[match_index_q].tone  = peak_tone_q;
-            tones_d[match_index_q].power = peak_power_q;
-          end
           if (confirm) begin
             if (!alloc_enable_q || !confirm_band_hit) begin
-              tones_d[match_index_q].state = EntryIgnored;
               events_d.ignored = 1'b1;
             end else begin
               events_d.detection = 1'b1;
               if (context_free) begin
-                tones_d[match_index_q].state = EntryTracked;
-                tones_d[match_index_q].ctx = context_index;
                 busy_d[context_index] = 1'b1;
                 token_load = 1'b1;
               end else begin
-                tones_d[match_index_q].state = EntryDropped;
                 events_d.drop = 1'b1;
               end
             end
           end
+          for (int e = 0; e < NumEntries; e++) begin
+            if (match_first_q[e]) begin
+              tones_d[e] = updated;
+            end
+          end
         end else if (free_hit_q) begin
-          tones_d[free_index_q].state = alloc_enable_q ? EntryPending : EntryIgnored;
-          tones_d[free_index_q].tone = peak_tone_q;
-          tones_d[free_index_q].power = peak_power_q;
-          tones_d[free_index_q].last = '0;
-          tones_d[free_index_q].age = '0;
-          tones_d[free_index_q].guard = guard_q;
-          tones_d[free_index_q].rate = segments_q[band_index_q].rate;
-          tones_d[free_index_q].ctx = '0;
           events_d.ignored = !alloc_enable_q;
+          for (int e = 0; e < NumEntries; e++) begin
+            if (free_first_q[e]) begin
+              tones_d[e] = fresh;
+            end
+          end
         end else begin
           events_d.tone_full = 1'b1;
         end
@@ -459,13 +513,13 @@ module cbd_allocator #(
 
       StAge: begin
         tones_d = aged;
-        expired_d = expired;
-        events_d.expired = (expired != '0);
         state_d = StIdle;
       end
 
       default: state_d = StIdle;
     endcase
+
+    events_d.expired = (expiring_q != '0);
   end
 
   assign peak_ready_o = (state_q == StIdle) || (state_q == StApply);
@@ -499,16 +553,16 @@ module cbd_allocator #(
       band_hit_q    <= 1'b0;
       band_index_q  <= '0;
       match_hit_q   <= 1'b0;
-      match_index_q <= '0;
+      match_first_q <= '0;
       free_hit_q    <= 1'b0;
-      free_index_q  <= '0;
+      free_first_q  <= '0;
     end else if (state_q == StLookup) begin
       band_hit_q    <= band_hit;
       band_index_q  <= band_index;
       match_hit_q   <= match_hit;
-      match_index_q <= match_index;
+      match_first_q <= match_first;
       free_hit_q    <= free_hit;
-      free_index_q  <= free_index;
+      free_first_q  <= free_first;
     end
   end
 
@@ -530,8 +584,8 @@ module cbd_allocator #(
       segments_q      <= segments_i;
       burst_cfg_q     <= burst_cfg_i;
       frame_q         <= peak_frame_q;
-      estimate_base_q <= (CountW + 1)'({marker_frame, 7'd0}) - (CountW + 1)'(EstimateOffset);
-      start_floor_q   <= (CountW + 1)'({marker_frame, 7'd0}) - (CountW + 1)'(BacklogLimit);
+      estimate_base_q <= (CountW + 1)'({marker_frame_q, 7'd0}) - (CountW + 1)'(EstimateOffset);
+      start_floor_q   <= (CountW + 1)'({marker_frame_q, 7'd0}) - (CountW + 1)'(BacklogLimit);
     end
   end
 
@@ -579,7 +633,7 @@ module cbd_allocator #(
   assign busy_o          = busy_q;
   assign events_o        = events_q;
   assign expired_count_o = expired_q;
-  assign quiescent_o     = (state_q == StIdle) && !token_valid_q;
+  assign quiescent_o     = (state_q == StIdle) && !token_valid_q && (expiring_q == '0);
 
   // The sample count within a frame is not used here
   logic unused_inputs;

@@ -18,7 +18,7 @@ module cbd_scanner #(
     input logic [cbd_pkg::CountW-1:0] count_i,
     input logic                       tick_i,
 
-    // Register values, taken at the tick
+    // Register snapshot of the latest tick
     input logic      enable_i,
     input scan_cfg_t cfg_i,
 
@@ -38,23 +38,7 @@ module cbd_scanner #(
     output logic learning_o,
     output logic peak_event_o,
     output logic frame_event_o,
-    output logic late_event_o,
-
-    // Bin pass observation for the unit testbench, left open in the block
-    output logic                              obs_valid_o,
-    output logic        [cbd_pkg::FrameW-1:0] obs_frame_o,
-    output logic        [                7:0] obs_learn_o,
-    output logic        [                7:0] obs_bin_o,
-    output logic signed [               15:0] obs_xr_o,
-    output logic signed [               15:0] obs_xi_o,
-    output logic        [               31:0] obs_power_o,
-    output logic        [cbd_pkg::PowerW-1:0] obs_sum_o,
-    output logic        [cbd_pkg::PowerW-1:0] obs_floor_o,
-    output logic        [                5:0] obs_hot_o,
-    output logic                              obs_alpha_o,
-    output logic                              obs_near_o,
-    output logic                              obs_peak_o,
-    output logic signed [ cbd_pkg::ToneW-1:0] obs_tone_o
+    output logic late_event_o
 );
 
   import cbd_pkg::*;
@@ -74,25 +58,26 @@ module cbd_scanner #(
   // FRAME CONTROL, FREE-RUNNING CLOCK
 
   // A ticked frame waits in pending until the engine is free. If the next tick finds it still
-  // waiting, it is dropped as late and the learning period starts again.
-  logic                         pending_q;
-  logic      [FrameNumberW-1:0] pending_frame_q;
-  scan_cfg_t                    snapshot_q;
-  logic      [      LearnW-1:0] learn_q;  // L of the next frame
-  logic      [             1:0] slot_q;  // history slot of the next frame
-  logic                         busy_q;
-  logic                         start;
-  logic                         late;
-  logic                         engine_done;
+  // waiting, it is dropped as late and the learning period starts again. The snapshot of a tick
+  // is seen from the cycle after it, so a frame ticked with the enable clear is dropped there.
+  logic                    pending_q;
+  logic [FrameNumberW-1:0] pending_frame_q;
+  logic [      LearnW-1:0] learn_q;  // L of the next frame
+  logic [             1:0] slot_q;  // history slot of the next frame
+  logic                    busy_q;
+  logic                    start;
+  logic                    late;
+  logic                    disabled;
+  logic                    engine_done;
 
-  assign start = pending_q && !busy_q;
-  assign late  = tick_i && pending_q && !start;
+  assign start    = pending_q && enable_i && !busy_q;
+  assign late     = tick_i && pending_q && !start;
+  assign disabled = pending_q && !enable_i && !tick_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q       <= 1'b0;
       pending_frame_q <= '0;
-      snapshot_q      <= '0;
       learn_q         <= '0;
       slot_q          <= '0;
       busy_q          <= 1'b0;
@@ -105,19 +90,23 @@ module cbd_scanner #(
       end else if (engine_done) begin
         busy_q <= 1'b0;
       end
+
       // A disabled tick clears the learning count, so setting the enable again restarts it
+      if (disabled) begin
+        pending_q <= 1'b0;
+        learn_q   <= '0;
+      end
       if (tick_i) begin
-        snapshot_q      <= cfg_i;
-        pending_q       <= enable_i;
+        pending_q       <= 1'b1;
         pending_frame_q <= count_i[CountW-1:FrameStepW] - 1'b1;
-        if (late || !enable_i) begin
+        if (late) begin
           learn_q <= '0;
         end
       end
     end
   end
 
-  assign learning_o   = (learn_q < LearnW'(MinLearn)) || (learn_q < snapshot_q.learn_frames);
+  assign learning_o   = (learn_q < LearnW'(MinLearn)) || (learn_q < cfg_i.learn_frames);
   assign late_event_o = late;
 
   // CLOCK GATE
@@ -180,7 +169,7 @@ module cbd_scanner #(
   always_ff @(posedge clk_engine) begin
     if (start) begin
       frame_q       <= pending_frame_q;
-      settings_q    <= snapshot_q;
+      settings_q    <= cfg_i;
       frame_learn_q <= learn_q;
       frame_slot_q  <= slot_q;
     end
@@ -276,23 +265,9 @@ module cbd_scanner #(
       .mul_p_i     (mul_p),
       .push_valid_o(push_valid),
       .push_ready_i(push_ready),
-      .push_o      (push),
-      .obs_valid_o (obs_valid_o),
-      .obs_bin_o   (obs_bin_o),
-      .obs_xr_o    (obs_xr_o),
-      .obs_xi_o    (obs_xi_o),
-      .obs_power_o (obs_power_o),
-      .obs_sum_o   (obs_sum_o),
-      .obs_floor_o (obs_floor_o),
-      .obs_hot_o   (obs_hot_o),
-      .obs_alpha_o (obs_alpha_o),
-      .obs_near_o  (obs_near_o),
-      .obs_peak_o  (obs_peak_o),
-      .obs_tone_o  (obs_tone_o)
+      .push_o      (push)
   );
 
-  assign obs_frame_o   = frame_q[FrameW-1:0];
-  assign obs_learn_o   = frame_learn_q;
   assign frame_event_o = engine_done;
 
   // PEAK FIFO, FREE-RUNNING CLOCK
@@ -360,10 +335,11 @@ module cbd_scanner #(
   ))
   else $error("cbd_scanner: peak output dropped or changed while waiting");
 
+  // Checked in every pending cycle, because a pending frame can only come from a tick
   frame_written_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   start |-> count_i >= {pending_frame_q, FrameStepW'(0)} + CountW'(FrameLength))
-  else $error("cbd_scanner: frame %0d started before its last sample was written", pending_frame_q);
+                   pending_q |-> count_i >= {pending_frame_q, FrameStepW'(0)} + CountW'(FrameLength))
+  else $error("cbd_scanner: frame %0d pending before its last sample was written", pending_frame_q);
 
   engine_clocked_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_q != EngineIdle |-> engine_enable)
@@ -380,10 +356,14 @@ module cbd_scanner #(
   else $error("cbd_scanner: unknown control input");
 
   settings_known_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !$isunknown(
-      {enable_i, cfg_i, count_i}
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> !$isunknown(
+      {enable_i, cfg_i}
   ))
-  else $error("cbd_scanner: unknown settings or count at the tick");
+  else $error("cbd_scanner: unknown settings for a pending frame");
+
+  count_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !$isunknown(count_i))
+  else $error("cbd_scanner: unknown count at the tick");
 `endif
 
 endmodule

@@ -115,7 +115,6 @@ module tb_cbd_scanner_model;
   logic [CountW-1:0] count;
   logic ring_tick;
   logic scan_tick;
-  logic [CountW-1:0] scan_count;
   logic [FrameW-1:0] ring_frame;
 
   logic scan_req_valid;
@@ -129,6 +128,8 @@ module tb_cbd_scanner_model;
 
   logic enable = 1'b0;
   scan_cfg_t cfg;
+  logic snap_enable;
+  scan_cfg_t snap_cfg;
 
   logic peak_valid;
   logic peak_ready = 1'b1;
@@ -175,27 +176,14 @@ module tb_cbd_scanner_model;
       .fetch_rsp_o      (fetch_rsp)
   );
 
-  // The scanner gets the ring's tick one cycle late, as in the block, and the count is delayed
-  // with it. With the count taken straight from the ring the scanner numbers every frame one high
-  // and reads samples that are not yet written.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_tick  <= 1'b0;
-      scan_count <= '0;
-    end else begin
-      scan_tick  <= ring_tick;
-      scan_count <= count;
-    end
-  end
-
   cbd_scanner i_scanner (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .test_en_i       (1'b0),
-      .count_i         (scan_count),
-      .tick_i          (scan_tick),
-      .enable_i        (enable),
-      .cfg_i           (cfg),
+      .count_i         (count),
+      .tick_i          (ring_tick),
+      .enable_i        (snap_enable),
+      .cfg_i           (snap_cfg),
       .ring_req_valid_o(scan_req_valid),
       .ring_req_ready_i(scan_req_ready),
       .ring_req_o      (scan_req),
@@ -207,21 +195,7 @@ module tb_cbd_scanner_model;
       .learning_o      (learning),
       .peak_event_o    (peak_event),
       .frame_event_o   (frame_event),
-      .late_event_o    (late_event),
-      .obs_valid_o     (obs_valid),
-      .obs_frame_o     (obs_frame),
-      .obs_learn_o     (obs_learn),
-      .obs_bin_o       (obs_bin),
-      .obs_xr_o        (obs_xr),
-      .obs_xi_o        (obs_xi),
-      .obs_power_o     (obs_power),
-      .obs_sum_o       (obs_sum),
-      .obs_floor_o     (obs_floor),
-      .obs_hot_o       (obs_hot),
-      .obs_alpha_o     (obs_alpha),
-      .obs_near_o      (obs_near),
-      .obs_peak_o      (obs_peak),
-      .obs_tone_o      (obs_tone)
+      .late_event_o    (late_event)
   );
 
   // TESTBENCH STATE
@@ -306,7 +280,7 @@ module tb_cbd_scanner_model;
     if (rst_n && scan_tick) begin
       if (pushed < Bins || (pushed - Bins) % FrameStep != 0)
         fail($sformatf("tick after %0d samples", pushed));
-      else if (enable) model_frame((pushed - Bins) / FrameStep, cfg);
+      else if (snap_enable) model_frame((pushed - Bins) / FrameStep, snap_cfg);
     end
   end
 
@@ -634,7 +608,7 @@ module tb_cbd_scanner_model;
            ));
   endtask
 
-  // Settings changed every frame or two, at the edge that starts the scanner's tick cycle, at
+  // Settings changed every frame or two, at the edge that starts the tick cycle, at
   // the edge that ends it, or between ticks, with tones coming and going
   function automatic scan_cfg_t random_settings();
     scan_cfg_t next;
@@ -730,5 +704,57 @@ module tb_cbd_scanner_model;
     else $display("FAIL %s", case_name);
     $finish;
   end
+
+  // The scanner takes the register unit's snapshot of the tick. The model runs a frame one cycle
+  // after its tick, once the tick's sample is counted in pushed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_tick   <= 1'b0;
+      snap_enable <= 1'b0;
+      snap_cfg    <= '0;
+    end else begin
+      scan_tick <= ring_tick;
+      if (ring_tick) begin
+        snap_enable <= enable;
+        snap_cfg    <= cfg;
+      end
+    end
+  end
+
+  // BIN PASS, READ FROM INSIDE THE SCANNER
+
+  // FFT output and power of each bin as it enters the window, because the window carries
+  // neither past the power stage
+  logic signed [15:0] bin_xr[Bins];
+  logic signed [15:0] bin_xi[Bins];
+  logic [31:0] bin_power[Bins];
+
+  always @(posedge clk) begin
+    if (i_scanner.u_bins.state_q == 2'd2) begin
+      if (i_scanner.u_bins.phase_q == 2'd3 && i_scanner.u_bins.advance &&
+          i_scanner.u_bins.read_active) begin
+        bin_xr[i_scanner.u_bins.read_bin] = i_scanner.u_bins.read_xr_q;
+        bin_xi[i_scanner.u_bins.read_bin] = i_scanner.u_bins.read_xi_q;
+      end
+      if (i_scanner.u_bins.phase_q == 2'd2 && i_scanner.u_bins.write_history)
+        bin_power[i_scanner.u_bins.hand_bin_q] = i_scanner.u_bins.hand_power_q;
+    end
+  end
+
+  assign obs_valid = i_scanner.u_bins.decide_active && i_scanner.u_bins.phase_q == 2'd3 &&
+      i_scanner.u_bins.commit;
+  assign obs_frame = i_scanner.frame_q[FrameW-1:0];
+  assign obs_learn = i_scanner.frame_learn_q;
+  assign obs_bin = i_scanner.u_bins.center.bin;
+  assign obs_xr = bin_xr[obs_bin];
+  assign obs_xi = bin_xi[obs_bin];
+  assign obs_power = bin_power[obs_bin];
+  assign obs_sum = i_scanner.u_bins.center.sum;
+  assign obs_floor = i_scanner.u_bins.floor_valid ? i_scanner.u_bins.center.floor : '0;
+  assign obs_hot = i_scanner.u_bins.hot_q;
+  assign obs_alpha = i_scanner.u_bins.center.alpha;
+  assign obs_near = i_scanner.u_bins.near;
+  assign obs_peak = i_scanner.u_bins.peak_q;
+  assign obs_tone = i_scanner.u_bins.peak_q ? i_scanner.u_bins.tone : '0;
 
 endmodule
