@@ -368,9 +368,16 @@ Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no z
 UW search
 ~~~~~~~~~
 
-For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The UW is found when ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK. The rotation R = best is fixed. Frame sync sends the lock pulse to the back before it retires the job that found the UW.
+For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(I) + m(Q)`` over the same 32 soft pairs, where ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). The UW is found when both tests hold:
 
-OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
+- ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK;
+- ``16 * c(best) >= 10 * M``.
+
+The rotation R = best is fixed. Frame sync sends the lock pulse to the back before it retires the job that found the UW.
+
+The first test alone scales with the gain G, which comes from only 8 symbols. When G came out high, a sidelobe of the UW against the alternating preamble or the carrier reached T one or more symbols before the UW did, and the burst ended as LOST at its first pilot block (7 of 2,000 BPSK bursts at 4,800 baud in ``curves``). The second test compares c with the magnitude of the same 32 values, so it does not depend on G. A clean UW gives ``16 c / M`` of about 18 for BPSK and 20 for QPSK, and the sidelobe next to it about 6. The factor 16 / 10 is fixed and needs no register, and the products are shifts and adds.
+
+OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is always taken over the pairs (a(n), b(n)) as they arrive. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
 
 At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW. For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 

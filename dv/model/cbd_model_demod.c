@@ -16,6 +16,7 @@
 #define BEAT_RING 64
 #define PILOT_LENGTH 16
 #define PILOT_SPACING 256
+#define UW_RATIO 10 /* sixteenths of the window magnitude */
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
@@ -402,11 +403,17 @@ static void uw_lock(cbd_demod *d, uint32_t tau, long long index, int correlation
   record->field[CBD_OBS_ALIGNMENT] = d->alignment;
 }
 
+/* Magnitude of a soft value, the same for s and ~s */
+static int soft_magnitude(int s) {
+  return s >= 0 ? s : -1 - s;
+}
+
 static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
   int alignments = d->mode == MODE_OQPSK ? 2 : 1;
   int best_alignment = 0;
   int best = 0;
   int best_c = 0;
+  int magnitude = 0;
 
   if (d->seen < UW_LENGTH) return;
 
@@ -427,7 +434,14 @@ static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
       }
     }
   }
-  if (best_c >= scaled(d, d->cfg.uw_thr)) {
+  for (int i = 0; i < UW_LENGTH; i++) {
+    int slot = (int)((d->seen - UW_LENGTH + i) % BEAT_RING);
+    magnitude += soft_magnitude(d->beat_a[slot]) + soft_magnitude(d->beat_b[slot]);
+  }
+
+  /* The ratio test makes the lock independent of the gain G, so a preamble sidelobe cannot pass it with an
+     amplitude estimate that came out high. */
+  if (best_c >= scaled(d, d->cfg.uw_thr) && 16 * best_c >= UW_RATIO * magnitude) {
     d->alignment = best_alignment;
     d->rotation = best;
     uw_lock(d, tau, index, best_c);
