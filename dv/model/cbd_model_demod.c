@@ -17,6 +17,7 @@
 #define PILOT_LENGTH 16
 #define PILOT_SPACING 256
 #define UW_RATIO 10 /* sixteenths of the window magnitude */
+#define HALF_SYMBOL (2 << 16)
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
@@ -111,8 +112,10 @@ struct cbd_demod {
   int slips;
   int data_count;
   int pilot_count;
-  int pilot_i[PILOT_LENGTH];
-  int pilot_q[PILOT_LENGTH];
+  int pilot_wait;
+  uint32_t tau_ref; /* tau expected for the newest beat, from the lock on */
+  int tau_moved;
+  unsigned char uw_end_byte;
   long long timestamp;
   int fraction;
   int esn0;
@@ -408,6 +411,20 @@ static int soft_magnitude(int s) {
   return s >= 0 ? s : -1 - s;
 }
 
+static int pattern_corr(const cbd_demod *d, int alignment, long long first, int r, int length) {
+  int c = 0;
+  for (int i = 0; i < length; i++) {
+    int si, sq, di, dq, ri, rq;
+    beat_pair(d, alignment, first + i, &si, &sq, &di, &dq);
+    rotate(r, si, sq, &ri, &rq);
+    c += (length == UW_LENGTH ? uw_sign(d, i) : pilot_sign(d, i)) * projection(d, ri, rq);
+  }
+  return c;
+}
+
+static void data_beat(cbd_demod *d, long long m);
+static unsigned char record_byte(const cbd_demod *d, long long m);
+
 static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
   int alignments = d->mode == MODE_OQPSK ? 2 : 1;
   int best_alignment = 0;
@@ -420,13 +437,7 @@ static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
   /* ties go to the lower alignment, then the lower rotation */
   for (int alignment = 0; alignment < alignments; alignment++) {
     for (int r = 0; r < 4; r++) {
-      int c = 0;
-      for (int i = 0; i < UW_LENGTH; i++) {
-        int si, sq, di, dq, ri, rq;
-        beat_pair(d, alignment, d->seen - UW_LENGTH + i, &si, &sq, &di, &dq);
-        rotate(r, si, sq, &ri, &rq);
-        c += uw_sign(d, i) * projection(d, ri, rq);
-      }
+      int c = pattern_corr(d, alignment, d->seen - UW_LENGTH, r, UW_LENGTH);
       if ((alignment == 0 && r == 0) || c > best_c) {
         best_alignment = alignment;
         best = r;
@@ -445,37 +456,110 @@ static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
     d->alignment = best_alignment;
     d->rotation = best;
     uw_lock(d, tau, index, best_c);
+    d->tau_ref = tau;
+    d->uw_end_byte = record_byte(d, d->seen - 1);
   }
 }
 
-static void pilot_check(cbd_demod *d) {
+static unsigned char record_byte(const cbd_demod *d, long long m) {
+  int si, sq, ui, uq;
+  beat_pair(d, d->alignment, m, &si, &sq, &ui, &uq);
+  rotate_soft(d->rotation, si, sq, &ui, &uq);
+  return (unsigned char)(((uq & 0xF) << 4) | (ui & 0xF));
+}
+
+static void write_data(cbd_demod *d, long long m) {
+  d->record[d->data_count++] = record_byte(d, m);
+  if (d->data_count >= d->cfg.payload_len || d->data_count >= MAX_PAYLOAD) {
+    finish(d, STATUS_OK);
+  } else if (d->data_count % PILOT_SPACING == 0) {
+    d->pilot_count = PILOT_LENGTH;
+  }
+}
+
+/* Pilot block of beats first to first + 15, checked once the beat after it has arrived. Returns the beat offset
+   by which the first block was moved, or 0. */
+static int pilot_check(cbd_demod *d, long long first) {
+  int alignments = d->mode == MODE_OQPSK ? 2 : 1;
   int best = 0;
   int best_c = 0;
+  int off_c = 0;
+  int off_offset = 0;
+  int off_alignment = 0;
+  int off_rotation = 0;
+  int off_valid = 0;
+
   for (int r = 0; r < 4; r++) {
-    int c = 0;
-    for (int i = 0; i < PILOT_LENGTH; i++) {
-      int ri;
-      int rq;
-      rotate(r, d->pilot_i[i], d->pilot_q[i], &ri, &rq);
-      c += pilot_sign(d, i) * projection(d, ri, rq);
-    }
+    int c = pattern_corr(d, d->alignment, first, (d->rotation + r) & 3, PILOT_LENGTH);
     if (r == 0 || c > best_c) {
       best = r;
       best_c = c;
     }
   }
-  if (best_c < scaled(d, d->cfg.loss_thr)) {
+
+  /* one beat either side, and for OQPSK the other alignment too */
+  for (int a = 0; a < alignments; a++) {
+    for (int o = -1; o <= 1; o++) {
+      if (a == 0 && o == 0) continue;
+      for (int r = 0; r < 4; r++) {
+        int c = pattern_corr(d, d->alignment ^ a, first + o, (d->rotation + r) & 3, PILOT_LENGTH);
+        if (!off_valid || c > off_c) {
+          off_c = c;
+          off_offset = o;
+          off_alignment = a;
+          off_rotation = r;
+        }
+        off_valid = 1;
+      }
+    }
+  }
+
+  /* Only the first block can be moved, and only while tau has stayed within half a symbol of its value at lock.
+     Then the UW was taken one beat off and the whole block is off by the same beat. A later block, or one in
+     which the timing moved, cannot be told apart from a slip somewhere inside it, so the burst ends there. */
+  if (off_valid && off_c > best_c && off_c >= scaled(d, d->cfg.pilot_thr)) {
+    if (d->data_count == PILOT_SPACING && !d->tau_moved && off_alignment == 0 && off_rotation == 0) {
+      if (off_offset > 0) {
+        memmove(d->record, d->record + 1, PILOT_SPACING - 1);
+        d->record[PILOT_SPACING - 1] = record_byte(d, first);
+      } else {
+        memmove(d->record + 1, d->record, PILOT_SPACING - 1);
+        d->record[0] = d->uw_end_byte;
+      }
+      d->slips++;
+      return off_offset;
+    }
+    finish(d, STATUS_LOST);
+  } else if (best_c < scaled(d, d->cfg.loss_thr)) {
     finish(d, STATUS_LOST);
   } else if (best != 0 && best_c >= scaled(d, d->cfg.pilot_thr)) {
     d->rotation = (d->rotation + best) & 3;
     d->slips++;
   }
+  return 0;
+}
+
+static void data_beat(cbd_demod *d, long long m) {
+  /* the pilot check waits for the beat after the block, which offset +1 needs */
+  if (d->pilot_wait) {
+    d->pilot_wait = 0;
+    int moved = pilot_check(d, m - PILOT_LENGTH);
+    if (d->finished || moved > 0) return;
+    if (moved < 0) {
+      write_data(d, m - 1);
+      if (d->finished) return;
+    }
+  }
+  if (d->pilot_count > 0) {
+    if (--d->pilot_count == 0) d->pilot_wait = 1;
+    return;
+  }
+  write_data(d, m);
 }
 
 /* BPSK takes only di for its soft values, the UW and the pilots. Its dq enters the Es/N0 estimate alone. */
 static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t tau) {
   int slot = (int)(d->seen % BEAT_RING);
-  int si, sq, ui, uq;
 
   if (d->finished) return;
   if (!d->locked && index >= d->cfg.uw_limit) {
@@ -492,22 +576,10 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
     uw_search(d, index, tau);
     return;
   }
-
-  beat_pair(d, d->alignment, d->seen - 1, &si, &sq, &ui, &uq);
-  if (d->pilot_count > 0) {
-    int position = PILOT_LENGTH - d->pilot_count;
-    rotate(d->rotation, si, sq, &d->pilot_i[position], &d->pilot_q[position]);
-    if (--d->pilot_count == 0) pilot_check(d);
-    return;
-  }
-
-  rotate_soft(d->rotation, si, sq, &ui, &uq);
-  d->record[d->data_count++] = (unsigned char)(((uq & 0xF) << 4) | (ui & 0xF));
-  if (d->data_count >= d->cfg.payload_len || d->data_count >= MAX_PAYLOAD) {
-    finish(d, STATUS_OK);
-  } else if (d->data_count % PILOT_SPACING == 0) {
-    d->pilot_count = PILOT_LENGTH;
-  }
+  d->tau_ref += 4u << 16;
+  int32_t deviation = (int32_t)(tau - d->tau_ref);
+  if (deviation >= HALF_SYMBOL || deviation < -HALF_SYMBOL) d->tau_moved = 1;
+  data_beat(d, d->seen - 1);
 }
 
 /* BACK */
