@@ -391,22 +391,20 @@ Payload and pilots
 
 After the UW every symbol is a data symbol, except that after every 256 data symbols (when more are due) the next 16 are a pilot block. Data symbols are written to the record rotated by R, one soft value for BPSK and two for QPSK and OQPSK.
 
-At lock frame sync keeps the tau of the beat that completed the UW and the record pair of that beat (rotated by R). For the n-th beat after it, the timing deviation is ``e = tau - tau_lock - n * 4 * 2^16``, taken as a signed 32-bit number. The moved flag is set when e is ``2^17`` or more or below ``-2^17`` (half a symbol) and stays set to the end of the burst.
-
 A pilot block is checked when the beat after it arrives. With p the first beat of the block and ``pair(a, n)`` the soft pair of beat n in alignment a, ``c(a, o, r) = sum over i = 0..15 of u(i) * proj(rot(R + r, pair(a, p + o + i)))`` with the pilot pattern. Both pilot thresholds are scaled for QPSK and OQPSK as T is (``thr + (thr >> 1)``).
 
 - The on-grid correlation c0 is ``c(A, 0, r)`` for the alignment A in use, with r the lowest rotation that gives the largest value.
-- The off-grid correlation c1 is the largest ``c(A, o, r)`` for o of -1 and +1 and every r. For OQPSK it also covers ``c(1 - A, o, r)`` for o of -1, 0 and +1. On a tie the first in the order A before ``1 - A``, o rising, r rising wins.
+- The off-grid correlation c1 is the largest ``c(A, o, r)`` for o of -1 and +1 and every r. For OQPSK it also covers ``c(1 - A, o, r)`` for o of -1, 0 and +1.
 
 The block is then handled by the first rule that applies:
 
-1. ``c1 > c0`` and c1 reaches the pilot threshold. The block is off grid. If it is the first pilot block, the moved flag is clear and c1 comes from alignment A with r = 0, the first block is moved by o as below and the slip counter increments. Otherwise the burst ends as LOST with the data symbols so far.
+1. ``c1 > c0`` and c1 reaches the pilot threshold. The block is off grid, and the burst ends as LOST with the data symbols so far.
 2. c0 is below the loss threshold. The burst ends as LOST with the data symbols so far.
-3. The best r is not 0 and c0 reaches the pilot threshold. R becomes ``(R + r) mod 4`` and the slip counter increments.
+3. The best r is not 0 and c0 reaches the pilot threshold. The slip counter increments and the burst ends as LOST with the data symbols so far.
 
-A move by o = +1 means that the UW was found one beat early. Data symbols 0 to 254 become the old data symbols 1 to 255, data symbol 255 is the pair of beat p, and the block ends with the beat that triggered the check. A move by o = -1 means that the UW was found one beat late. Data symbol 0 becomes the kept pair of the last UW beat and data symbols 1 to 255 the old data symbols 0 to 254. The pilot block then ended one beat before p + 15, so beat p + 15 and the beat that triggered the check are data symbols 256 and 257. Moved data keep the rotation R. The burst ends as OK when the payload length is reached.
+Otherwise the block passes. The burst ends as OK when the payload length is reached, so every pilot block of an OK record was found on grid and at the rotation fixed at lock.
 
-We only move the first block, and only while tau has stayed within half a symbol of its value at lock. A UW that is found while the timing sits about half a symbol from the symbol centre can be taken one beat off, and when the loop then settles on the other side, every data symbol of the first block is off by that same beat, so the move repairs it exactly. A block that is off grid later, or after tau moved, holds a slip at an unknown place inside it. It ends the burst as LOST, so an OK record never carries such a block. For OQPSK the other alignment is a half-symbol slip. A rotation cannot undo it, and at offset 0 the pilot correlation still reaches about half its nominal value, above the loss threshold, so without rule 1 such a burst ended as OK with about half its bits wrong (``curves``).
+A block that is off grid or turned holds a timing or carrier slip at an unknown place between it and the previous check, so no data symbol after that check can be trusted, and the burst ends as LOST rather than as OK with a wrong stretch of data. For OQPSK the other alignment is a half-symbol slip. A rotation cannot undo it, and at offset 0 the pilot correlation still reaches about half its nominal value, above the loss threshold, so without rule 1 such a burst ended as OK with about half its bits wrong (``curves``).
 
 Record unit
 -----------

@@ -85,8 +85,8 @@ Word          Bits      Field
 0             [7:0]     header length in words, 8
 1             [12:0]    data symbols in the record, 0 to 2,048
 1             [15:13]   zero
-1             [23:16]   pilot slips (rotation changes and moves of the first block), saturating at 255
-1             [25:24]   rotation R fixed at UW lock, before any pilot slip (multiples of 90 degrees)
+1             [23:16]   pilot blocks found at another rotation (0 or 1)
+1             [25:24]   rotation R fixed at UW lock (multiples of 90 degrees)
 1             [31:26]   zero
 2             [31:0]    timestamp, bits 31:0
 3             [31:0]    timestamp, bits 63:32
@@ -101,7 +101,7 @@ Word          Bits      Field
 
 The timestamp is the sample count, with fraction, at which the centre of the first unique-word symbol passed the input. It is zero when the record has no UW lock. The frequency is the DDS word in use at the end of the burst, that is the scanner's coarse estimate plus the data-aided correction. Es/N0 is zero without UW lock and in builds without the estimator. Catch-up samples is the number of samples written between the allocation of the context and the first moment its backlog fell below one job. It depends on the cycle timing of the whole block, so a testbench checks it against a bound, not against a model value.
 
-Soft values are 4-bit two's complement. The quantizer has no zero level: a value v stands for v + 1/2 in steps of a quarter of the nominal amplitude, so the range is -8 to +7 and the sign bit is the hard decision. BPSK gives one value per data symbol. QPSK and OQPSK give two per data symbol, I first. Values are packed in order and the last word is padded with zero nibbles. Pilot symbols are not sent. A value of 0 or more stands for bit 0 (symbol +1) and a negative value for bit 1, after the rotation of the burst. A record with status NO_UW, or OVERRUN before UW lock, holds no soft values. Every pilot block of an OK record was found at its place (see ``architecture.rst``, Payload and pilots). A LOST record holds the data symbols up to the pilot check that failed, and those after the last passed check are not verified.
+Soft values are 4-bit two's complement. The quantizer has no zero level: a value v stands for v + 1/2 in steps of a quarter of the nominal amplitude, so the range is -8 to +7 and the sign bit is the hard decision. BPSK gives one value per data symbol. QPSK and OQPSK give two per data symbol, I first. Values are packed in order and the last word is padded with zero nibbles. Pilot symbols are not sent. A value of 0 or more stands for bit 0 (symbol +1) and a negative value for bit 1, after the rotation of the burst. A record with status NO_UW, or OVERRUN before UW lock, holds no soft values. Every pilot block of an OK record was found on grid and at the rotation fixed at lock. A LOST record holds the data symbols up to the pilot check that failed, and those after the last passed check are not verified.
 
 Records leave whole and one at a time. Their order is the order in which the bursts finished, which is free with respect to their detection order and their contexts. A testbench matches records by timestamp and frequency.
 
@@ -149,7 +149,7 @@ Address       Name                Access  Reset         Fields
 0x118         ``CNT_REC_LOST``    RO      0             records with status LOST
 0x11C         ``CNT_REC_NOUW``    RO      0             records with status NO_UW
 0x120         ``CNT_REC_OVR``     RO      0             records with status OVERRUN
-0x124         ``CNT_SLIP``        RO      0             pilot slips
+0x124         ``CNT_SLIP``        RO      0             pilot blocks found at another rotation
 0x128         ``CNT_IGNORED``     RO      0             new tones seen while allocation is disabled
 0x12C         ``CNT_EXPIRED``     RO      0             pending tones that aged out unconfirmed
 0x130         ``CNT_TONE_FULL``   RO      0             new tones with the tone table full
