@@ -368,7 +368,7 @@ Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no z
 UW search
 ~~~~~~~~~
 
-For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(I) + m(Q)`` over the same 32 soft pairs, where ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). The UW is found when both tests hold:
+For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). The UW is found when both tests hold:
 
 - ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK;
 - ``16 * c(best) >= 10 * M``.
@@ -377,7 +377,7 @@ The rotation R = best is fixed. Frame sync sends the lock pulse to the back befo
 
 The first test alone scales with the gain G, which comes from only 8 symbols. When G came out high, a sidelobe of the UW against the alternating preamble or the carrier reached T one or more symbols before the UW did, and the burst ended as LOST at its first pilot block (7 of 2,000 BPSK bursts at 4,800 baud in ``curves``). The second test compares c with the magnitude of the same 32 values, so it does not depend on G. A clean UW gives ``16 c / M`` of about 18 for BPSK and 20 for QPSK, and the sidelobe next to it about 6. The factor 16 / 10 is fixed and needs no register, and the products are shifts and adds.
 
-OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is always taken over the pairs (a(n), b(n)) as they arrive. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
+OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
 
 At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW. For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 
@@ -389,22 +389,24 @@ With the derotated values d of the 32 UW symbols rotated by R, ``p(i) = u(i) * d
 Payload and pilots
 ~~~~~~~~~~~~~~~~~~
 
-After the UW every symbol is a data symbol, except that after every 256 data symbols (when more are due) the next 16 are a pilot block. Data symbols are written to the record rotated by R, one soft value for BPSK and two for QPSK and OQPSK.
+After the UW every symbol is a data symbol, except that after every 256 data symbols (when more are due) the next 16 are a pilot block. Data symbols are written to the record rotated by R, one soft value for BPSK and two for QPSK and OQPSK. The burst ends as OK when the payload length is reached.
 
-A pilot block is checked when the beat after it arrives. With p the first beat of the block and ``pair(a, n)`` the soft pair of beat n in alignment a, ``c(a, o, r) = sum over i = 0..15 of u(i) * proj(rot(R + r, pair(a, p + o + i)))`` with the pilot pattern. Both pilot thresholds are scaled for QPSK and OQPSK as T is (``thr + (thr >> 1)``).
+Pilot block b (b from 1) follows data symbol 256b - 1. It is checked on the next symbol beat of the context after its last pilot symbol, which is always data symbol 256b. A job-end beat or a token in between does not trigger the check, because the window at offset +1 below needs that symbol. With p the first beat of the block and ``pair(a, n)`` the soft pair of beat n in alignment a, ``c(a, o, r) = sum over i = 0..15 of u(i) * proj(rot(R + r, pair(a, p + o + i)))`` with the pilot pattern. Both pilot thresholds are scaled for QPSK and OQPSK as T is (``thr + (thr >> 1)``).
 
 - The on-grid correlation c0 is ``c(A, 0, r)`` for the alignment A in use, with r the lowest rotation that gives the largest value.
 - The off-grid correlation c1 is the largest ``c(A, o, r)`` for o of -1 and +1 and every r. For OQPSK it also covers ``c(1 - A, o, r)`` for o of -1, 0 and +1.
 
-The block is then handled by the first rule that applies:
+The block fails when one of these rules applies, tested in this order:
 
-1. ``c1 > c0`` and c1 reaches the pilot threshold. The block is off grid, and the burst ends as LOST with the data symbols so far.
-2. c0 is below the loss threshold. The burst ends as LOST with the data symbols so far.
-3. The best r is not 0 and c0 reaches the pilot threshold. The slip counter increments and the burst ends as LOST with the data symbols so far.
+1. ``c1 > c0`` and c1 reaches the pilot threshold. The block is off grid.
+2. c0 is below the loss threshold.
+3. The best r is not 0. The block was found at another rotation, which sets the slip field of the header.
 
-Otherwise the block passes. The burst ends as OK when the payload length is reached, so every pilot block of an OK record was found on grid and at the rotation fixed at lock.
+The pilot threshold enters rule 1 only. On the trigger beat the check is made first. A failed check ends the burst as LOST with 256b data symbols, and the trigger symbol is not written. After a passed check the trigger symbol counts as data symbol 256b, and the payload test follows as for any data symbol.
 
-A block that is off grid or turned holds a timing or carrier slip at an unknown place between it and the previous check, so no data symbol after that check can be trusted, and the burst ends as LOST rather than as OK with a wrong stretch of data. For OQPSK the other alignment is a half-symbol slip. A rotation cannot undo it, and at offset 0 the pilot correlation still reaches about half its nominal value, above the loss threshold, so without rule 1 such a burst ended as OK with about half its bits wrong (``curves``).
+The check is never made when the trigger symbol does not arrive. If the next job of the context is void, or an abort comes first, the burst ends as OVERRUN with 256b data symbols, the block unchecked and the slip field 0.
+
+A block that fails holds a timing or carrier slip somewhere between it and the previous check, so no data symbol after that check can be trusted, and the burst ends as LOST rather than as OK with a wrong stretch of data. A block at another rotation fails even when its c0 stays below the pilot threshold. A BPSK slip of 180 degrees after the third pilot symbol, for example, gives c0 = 40 at r = 2, which would otherwise pass and leave every later data symbol inverted in an OK record. For OQPSK the other alignment is a half-symbol slip. A rotation cannot undo it, and at offset 0 the pilot correlation still reaches about half its nominal value, above the loss threshold, so without rule 1 such a burst ended as OK with about half its bits wrong (``curves``).
 
 Record unit
 -----------

@@ -85,7 +85,7 @@ Word          Bits      Field
 0             [7:0]     header length in words, 8
 1             [12:0]    data symbols in the record, 0 to 2,048
 1             [15:13]   zero
-1             [23:16]   pilot blocks found at another rotation (0 or 1)
+1             [23:16]   pilot slip, 1 when the burst ended at a pilot block found at another rotation, else 0
 1             [25:24]   rotation R fixed at UW lock (multiples of 90 degrees)
 1             [31:26]   zero
 2             [31:0]    timestamp, bits 31:0
@@ -101,7 +101,14 @@ Word          Bits      Field
 
 The timestamp is the sample count, with fraction, at which the centre of the first unique-word symbol passed the input. It is zero when the record has no UW lock. The frequency is the DDS word in use at the end of the burst, that is the scanner's coarse estimate plus the data-aided correction. Es/N0 is zero without UW lock and in builds without the estimator. Catch-up samples is the number of samples written between the allocation of the context and the first moment its backlog fell below one job. It depends on the cycle timing of the whole block, so a testbench checks it against a bound, not against a model value.
 
-Soft values are 4-bit two's complement. The quantizer has no zero level: a value v stands for v + 1/2 in steps of a quarter of the nominal amplitude, so the range is -8 to +7 and the sign bit is the hard decision. BPSK gives one value per data symbol. QPSK and OQPSK give two per data symbol, I first. Values are packed in order and the last word is padded with zero nibbles. Pilot symbols are not sent. A value of 0 or more stands for bit 0 (symbol +1) and a negative value for bit 1, after the rotation of the burst. A record with status NO_UW, or OVERRUN before UW lock, holds no soft values. Every pilot block of an OK record was found on grid and at the rotation fixed at lock. A LOST record holds the data symbols up to the pilot check that failed, and those after the last passed check are not verified.
+Soft values are 4-bit two's complement. The quantizer has no zero level: a value v stands for v + 1/2 in steps of a quarter of the nominal amplitude, so the range is -8 to +7 and the sign bit is the hard decision. BPSK gives one value per data symbol. QPSK and OQPSK give two per data symbol, I first. Values are packed in order and the last word is padded with zero nibbles. Pilot symbols are not sent. A value of 0 or more stands for bit 0 (symbol +1) and a negative value for bit 1, after the rotation of the burst. A record with status NO_UW, or OVERRUN before UW lock, holds no soft values. A LOST record from a failed pilot check holds the data symbols before that pilot block.
+
+The pilot check (see ``architecture.rst``, Payload and pilots) vouches for the pilot blocks of an OK record, each of which was found on grid, in the alignment and at the rotation fixed at lock. It does not vouch for every data symbol. The check cannot see:
+
+- a slip late in a block, which still passes at r = 0 (at the default thresholds a BPSK slip of 180 degrees after pilot symbol 11 or later, or a QPSK slip of 90 degrees after pilot symbol 8 or later);
+- a slip after the last pilot block, because nothing after it is checked, and a payload of 256 symbols or less has no pilot block at all.
+
+In a LOST record the data symbols after the last passed check are not verified either.
 
 Records leave whole and one at a time. Their order is the order in which the bursts finished, which is free with respect to their detection order and their contexts. A testbench matches records by timestamp and frequency.
 
@@ -149,7 +156,7 @@ Address       Name                Access  Reset         Fields
 0x118         ``CNT_REC_LOST``    RO      0             records with status LOST
 0x11C         ``CNT_REC_NOUW``    RO      0             records with status NO_UW
 0x120         ``CNT_REC_OVR``     RO      0             records with status OVERRUN
-0x124         ``CNT_SLIP``        RO      0             pilot blocks found at another rotation
+0x124         ``CNT_SLIP``        RO      0             records with the pilot slip field set
 0x128         ``CNT_IGNORED``     RO      0             new tones seen while allocation is disabled
 0x12C         ``CNT_EXPIRED``     RO      0             pending tones that aged out unconfirmed
 0x130         ``CNT_TONE_FULL``   RO      0             new tones with the tone table full
@@ -160,7 +167,7 @@ Address       Name                Access  Reset         Fields
 
 In the segment table n runs from 0 to 3. Segment reads return the shadow copy, and ``SEG_LOW`` and ``SEG_HIGH`` read back with bits 31:16 equal to bit 15, so a value read can be written back. ``SEG_CFG`` holds a payload length of 2,048 as 0x800.
 
-Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. The record counters, ``WORST_CATCHUP`` and the record and overrun interrupt bits count a record when its last word is accepted. ``CNT_CLEAR`` clears all of them and ``WORST_CATCHUP`` together. A counter event in the same cycle as the clear is lost.
+Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. The record counters, ``CNT_SLIP``, ``WORST_CATCHUP`` and the record and overrun interrupt bits count a record when its last word is accepted, so ``CNT_SLIP`` equals the number of records sent with the pilot slip field set. ``CNT_CLEAR`` clears all of them and ``WORST_CATCHUP`` together. A counter event in the same cycle as the clear is lost.
 
 Write timing
 ~~~~~~~~~~~~
