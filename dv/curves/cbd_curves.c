@@ -55,6 +55,8 @@ typedef struct burst_spec {
   int stop_data;   /* data symbol at which the carrier stops, -1 for none */
   int step_data;   /* data symbol of a phase step, -1 for none */
   double step_deg;
+  int step_pilot;  /* pilot symbol of the first block at which a phase step happens, -1 for none */
+  int uw_early;    /* 1 when the UW of the settings starts with the last preamble symbol */
   int phase_settle; /* symbols after the lock before the phase error is taken, 0 for none */
   int uw_limit;
   double coarse_error; /* error of the coarse word, Hz; NAN to take the word and start from the scanner */
@@ -124,6 +126,8 @@ static void default_cfg(cbd_burst_cfg *cfg, const burst_spec *spec) {
   cfg->segment = 2;
   cfg->payload_len = spec->payload;
   cfg->uw = reset_value(REG_UW);
+  /* The last preamble symbol is +1, so this UW is found one beat before the sent one ends */
+  if (spec->uw_early) cfg->uw >>= 1;
   cfg->pilot = reset_value(REG_PILOT) & 0xFFFF;
   cfg->uw_thr = sync & 0xFF;
   cfg->pilot_thr = (sync >> 8) & 0xFF;
@@ -171,6 +175,7 @@ static int open_channel(const burst_spec *spec, const burst_wave *wave) {
   }
   if (spec->step_data >= 0)
     cbd_chan_add_phase_step(h, 0, 192 + spec->step_data + 16 * (spec->step_data / 256), spec->step_deg);
+  if (spec->step_pilot >= 0) cbd_chan_add_phase_step(h, 0, 192 + 256 + spec->step_pilot, spec->step_deg);
   return h;
 }
 
@@ -323,7 +328,7 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
   if (out->locked) {
     unsigned long long integer = (unsigned long long)out->header[3] << 32 | out->header[2];
     double ts = (double)integer + (out->header[4] & 0xFF) / 256.0;
-    out->ts_error = ts - cbd_chan_burst_uw_pos(h, 0);
+    out->ts_error = ts - cbd_chan_burst_sym_pos(h, 0, 160 - spec->uw_early);
     out->lock_correct = fabs(out->ts_error) < sps;
   }
   out->esn0_db = (int16_t)(out->header[6] & 0xFFFF) / 16.0;
@@ -419,7 +424,7 @@ static void ber_point(int mode, int baud, double ebn0, int bursts) {
   int undetected = 0, missed = 0, lost = 0, slips = 0;
   for (int n = 0; n < bursts; n++) {
     burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 2048,
-                       .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
+                       .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1, .step_pilot = -1,
                        .coarse_error = NAN, .timing_error = NAN};
     burst_result result;
     snprintf(spec.name, sizeof spec.name, "ber-%s-%d-eb%.2f-burst%d", MODE_NAME[mode], baud, ebn0, n);
@@ -456,7 +461,7 @@ static void acquisition(int baud, double ebn0, int bursts) {
   static double residual_list[100000];
   for (int n = 0; n < bursts; n++) {
     burst_spec spec = {.mode = MODE_BPSK, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 16,
-                       .cfg_mode = MODE_BPSK, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
+                       .cfg_mode = MODE_BPSK, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1, .step_pilot = -1,
                        .coarse_error = NAN, .timing_error = NAN};
     burst_result result;
     snprintf(spec.name, sizeof spec.name, "acq-bpsk-%d-eb%.2f-burst%d", baud, ebn0, n);
@@ -515,7 +520,7 @@ static void phase_point(int mode, int baud, double ebn0, int bursts) {
   int settle = baud == 4800 ? 300 : 150;
   for (int n = 0; n < bursts; n++) {
     burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = 2048,
-                       .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
+                       .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1, .step_pilot = -1,
                        .phase_settle = settle, .coarse_error = NAN, .timing_error = NAN};
     burst_result result;
     snprintf(spec.name, sizeof spec.name, "phase-%s-%d-eb%.2f-burst%d", MODE_NAME[mode], baud, ebn0, n);
@@ -600,7 +605,7 @@ static void decode_case(const burst_spec *spec, int want_status, int want_symbol
 
 static burst_spec decode_spec(const char *name, int mode, int baud) {
   burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = 20.0, .sigma = DECODE_SIGMA, .payload = 700,
-                     .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1,
+                     .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1, .step_pilot = -1,
                      .coarse_error = 0.0, .timing_error = 0.0};
   rng r = {(uint64_t)cbd_chan_hash(name)};
   spec.timing_error = uniform(&r, -0.25, 0.25);
@@ -651,19 +656,30 @@ static int run_decode(void) {
   cut.stop_data = 300;
   decode_case(&cut, 1, 512, 0, 296, 700);
 
-  /* pilot slips after a carrier phase step, data between the step and the pilot block not checked */
+  /* carrier phase steps, found as a pilot slip at the next block; data between the step and the block not checked */
   burst_spec half_turn = decode_spec("decode-phase-step-180-bpsk-4800", MODE_BPSK, 4800);
   half_turn.step_data = 100;
   half_turn.step_deg = 180.0;
-  decode_case(&half_turn, 0, 700, 1, 98, 256);
+  decode_case(&half_turn, 1, 256, 1, 98, 700);
   burst_spec quarter_turn = decode_spec("decode-phase-step-90-qpsk-2400", MODE_QPSK, 2400);
   quarter_turn.step_data = 300;
   quarter_turn.step_deg = 90.0;
-  decode_case(&quarter_turn, 0, 700, 1, 298, 512);
+  decode_case(&quarter_turn, 1, 512, 1, 298, 700);
   burst_spec oqpsk_turn = decode_spec("decode-phase-step-180-oqpsk-4800", MODE_OQPSK, 4800);
   oqpsk_turn.step_data = 60;
   oqpsk_turn.step_deg = 180.0;
-  decode_case(&oqpsk_turn, 0, 700, 1, 58, 256);
+  decode_case(&oqpsk_turn, 1, 256, 1, 58, 700);
+
+  /* A step after the third pilot symbol leaves c0 at r = 2 between the loss and the pilot threshold */
+  burst_spec pilot_turn = decode_spec("decode-phase-step-180-in-pilot-bpsk-4800", MODE_BPSK, 4800);
+  pilot_turn.step_pilot = 3;
+  pilot_turn.step_deg = 180.0;
+  decode_case(&pilot_turn, 1, 256, 1, 256, 700);
+
+  /* UW taken one beat early, so the first pilot block is found at offset +1; data are one beat late */
+  burst_spec early = decode_spec("decode-uw-one-beat-early-bpsk-4800", MODE_BPSK, 4800);
+  early.uw_early = 1;
+  decode_case(&early, 1, 256, 0, 0, 700);
   return decode_failures;
 }
 

@@ -234,6 +234,7 @@ static void finish(int ctx) {
 
   c->running = 0;
   c->status = status;
+  c->slips = cbd_demod_slips(c->demod);
 }
 
 static void run_jobs(void) {
@@ -252,10 +253,7 @@ static void run_jobs(void) {
         iq[2 * n + 1] = m.ring[(first + n) % CBD_RING][1];
       }
       c->jobs++;
-      int done = cbd_demod_job(c->demod, iq), slips = cbd_demod_slips(c->demod);
-      cbd_count(CNT_SLIP, (unsigned long long)(slips - c->slips));
-      c->slips = slips;
-      if (done) finish(ctx);
+      if (cbd_demod_job(c->demod, iq)) finish(ctx);
     }
   }
 }
@@ -394,6 +392,7 @@ void cbd_model_release(int ctx, long long stamp) {
   /* records count when their last word is accepted */
   c->released = 1;
   cbd_count(CNT_REC_OK + (c->status & 3), 1);
+  cbd_count(CNT_SLIP, (unsigned long long)c->slips);
   cbd_irq_event(IRQ_RECORD);
   if (c->status == 3) cbd_irq_event(IRQ_OVERRUN);
   cbd_model_alloc_release(ctx, stamp);

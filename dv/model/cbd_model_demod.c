@@ -17,7 +17,6 @@
 #define PILOT_LENGTH 16
 #define PILOT_SPACING 256
 #define UW_RATIO 10 /* sixteenths of the window magnitude */
-#define HALF_SYMBOL (2 << 16)
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
@@ -113,9 +112,6 @@ struct cbd_demod {
   int data_count;
   int pilot_count;
   int pilot_wait;
-  uint32_t tau_ref; /* tau expected for the newest beat, from the lock on */
-  int tau_moved;
-  unsigned char uw_end_byte;
   long long timestamp;
   int fraction;
   int esn0;
@@ -422,9 +418,6 @@ static int pattern_corr(const cbd_demod *d, int alignment, long long first, int 
   return c;
 }
 
-static void data_beat(cbd_demod *d, long long m);
-static unsigned char record_byte(const cbd_demod *d, long long m);
-
 static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
   int alignments = d->mode == MODE_OQPSK ? 2 : 1;
   int best_alignment = 0;
@@ -456,8 +449,6 @@ static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
     d->alignment = best_alignment;
     d->rotation = best;
     uw_lock(d, tau, index, best_c);
-    d->tau_ref = tau;
-    d->uw_end_byte = record_byte(d, d->seen - 1);
   }
 }
 
@@ -477,16 +468,12 @@ static void write_data(cbd_demod *d, long long m) {
   }
 }
 
-/* Pilot block of beats first to first + 15, checked once the beat after it has arrived. Returns the beat offset
-   by which the first block was moved, or 0. */
-static int pilot_check(cbd_demod *d, long long first) {
+/* Pilot block of beats first to first + 15, checked on the symbol beat after it. Returns 0 when it passes. */
+static int pilot_failed(cbd_demod *d, long long first) {
   int alignments = d->mode == MODE_OQPSK ? 2 : 1;
   int best = 0;
   int best_c = 0;
   int off_c = 0;
-  int off_offset = 0;
-  int off_alignment = 0;
-  int off_rotation = 0;
   int off_valid = 0;
 
   for (int r = 0; r < 4; r++) {
@@ -503,51 +490,28 @@ static int pilot_check(cbd_demod *d, long long first) {
       if (a == 0 && o == 0) continue;
       for (int r = 0; r < 4; r++) {
         int c = pattern_corr(d, d->alignment ^ a, first + o, (d->rotation + r) & 3, PILOT_LENGTH);
-        if (!off_valid || c > off_c) {
-          off_c = c;
-          off_offset = o;
-          off_alignment = a;
-          off_rotation = r;
-        }
+        if (!off_valid || c > off_c) off_c = c;
         off_valid = 1;
       }
     }
   }
 
-  /* Only the first block can be moved, and only while tau has stayed within half a symbol of its value at lock.
-     Then the UW was taken one beat off and the whole block is off by the same beat. A later block, or one in
-     which the timing moved, cannot be told apart from a slip somewhere inside it, so the burst ends there. */
-  if (off_valid && off_c > best_c && off_c >= scaled(d, d->cfg.pilot_thr)) {
-    if (d->data_count == PILOT_SPACING && !d->tau_moved && off_alignment == 0 && off_rotation == 0) {
-      if (off_offset > 0) {
-        memmove(d->record, d->record + 1, PILOT_SPACING - 1);
-        d->record[PILOT_SPACING - 1] = record_byte(d, first);
-      } else {
-        memmove(d->record + 1, d->record, PILOT_SPACING - 1);
-        d->record[0] = d->uw_end_byte;
-      }
-      d->slips++;
-      return off_offset;
-    }
-    finish(d, STATUS_LOST);
-  } else if (best_c < scaled(d, d->cfg.loss_thr)) {
-    finish(d, STATUS_LOST);
-  } else if (best != 0 && best_c >= scaled(d, d->cfg.pilot_thr)) {
-    d->rotation = (d->rotation + best) & 3;
-    d->slips++;
+  if (off_c > best_c && off_c >= scaled(d, d->cfg.pilot_thr)) return 1;
+  if (best_c < scaled(d, d->cfg.loss_thr)) return 1;
+  if (best != 0) {
+    d->slips = 1;
+    return 1;
   }
   return 0;
 }
 
+/* The check comes first on its trigger beat, and a failed block ends the burst before that symbol is written */
 static void data_beat(cbd_demod *d, long long m) {
-  /* the pilot check waits for the beat after the block, which offset +1 needs */
   if (d->pilot_wait) {
     d->pilot_wait = 0;
-    int moved = pilot_check(d, m - PILOT_LENGTH);
-    if (d->finished || moved > 0) return;
-    if (moved < 0) {
-      write_data(d, m - 1);
-      if (d->finished) return;
+    if (pilot_failed(d, m - PILOT_LENGTH)) {
+      finish(d, STATUS_LOST);
+      return;
     }
   }
   if (d->pilot_count > 0) {
@@ -576,9 +540,6 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
     uw_search(d, index, tau);
     return;
   }
-  d->tau_ref += 4u << 16;
-  int32_t deviation = (int32_t)(tau - d->tau_ref);
-  if (deviation >= HALF_SYMBOL || deviation < -HALF_SYMBOL) d->tau_moved = 1;
   data_beat(d, d->seen - 1);
 }
 
@@ -849,12 +810,11 @@ int cbd_demod_slips(const cbd_demod *d) {
 
 void cbd_demod_header(const cbd_demod *d, unsigned words[8]) {
   uint64_t timestamp = d->locked ? (uint64_t)d->timestamp : 0;
-  int slips = d->slips > 255 ? 255 : d->slips;
 
   words[0] = 0xCBu << 24 | (unsigned)d->status << 20 | (unsigned)d->mode << 18 |
              (unsigned)(d->cfg.rate & 1) << 17 | (unsigned)(d->cfg.segment & 3) << 15 |
              (unsigned)(d->ctx & 31) << 8 | 8u;
-  words[1] = (unsigned)d->data_count | (unsigned)slips << 16 | (unsigned)(d->locked ? d->lock_rotation : 0) << 24;
+  words[1] = (unsigned)d->data_count | (unsigned)d->slips << 16 | (unsigned)(d->locked ? d->lock_rotation : 0) << 24;
   words[2] = (unsigned)(timestamp & 0xFFFFFFFFu);
   words[3] = (unsigned)(timestamp >> 32);
   words[4] = d->locked ? (unsigned)d->fraction : 0;
