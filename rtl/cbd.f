@@ -22,6 +22,7 @@ rtl/cbd_timing.sv
 rtl/cbd_carrier.sv
 rtl/cbd_back.sv
 rtl/cbd_esn0.sv
+rtl/cbd_sync_correlator.sv
 rtl/cbd_frame_sync.sv
 rtl/cbd_record_out.sv
 rtl/cbd_top.sv

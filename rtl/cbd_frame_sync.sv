@@ -1,4 +1,4 @@
-// Frame synchronizer: UW search, pilot tracking, end of burst and soft values of every context.
+// Frame synchronizer: context state, end of burst and soft values of every context.
 
 module cbd_frame_sync #(
     parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
@@ -37,7 +37,6 @@ module cbd_frame_sync #(
     input  logic                  finish_ready_i,
     output header_t               finish_o,
 
-    output logic slip_o,
     output logic busy_o
 );
 
@@ -62,23 +61,19 @@ module cbd_frame_sync #(
   localparam int SoftMin = -8;
   localparam int unsigned SoftShift = 10;
   localparam int unsigned LevelW = MfW - SoftShift;  // d >>> 10 before the clamp
-  localparam int unsigned SumW = 10;  // 32 soft values of at most 8
-  localparam int unsigned CorrW = 11;  // sums of two, and thresholds up to 382
-  localparam int unsigned Candidates = 8;  // four rotations in each of two alignments
-  localparam int unsigned CandidateW = $clog2(Candidates);
   localparam int unsigned AlignBit = 2;  // of the search field after lock
   localparam int unsigned WordW = 64;
   localparam int unsigned Words = 8;
   localparam int unsigned WordIdxW = $clog2(Words);
   localparam int unsigned StateDepth = (2 ** CtxW) * Words;  // every context index
   localparam int unsigned StateAddrW = $clog2(StateDepth);
-  localparam int unsigned SlipMax = 255;
 
   // Timestamp constants: UW start offsets in MF samples (Q16.16) and filter delays in 1/256 sample
   localparam logic [31:0] UwSpan = 124 << 16;
   localparam logic [31:0] UwSpanOqpsk = 128 << 16;
   localparam logic [31:0] UwSpanSkewed = 130 << 16;  // OQPSK in alignment 1
   localparam int unsigned TsOffsetW = 29;  // tau_uw >> 5 less the delay
+  localparam int unsigned TsLowW = TsW / 2;  // the lock adds the offset in two halves
   localparam logic [TsOffsetW-1:0] Delay4800 = 19584;
   localparam logic [TsOffsetW-1:0] Delay2400 = 34944;
 
@@ -109,7 +104,9 @@ module cbd_frame_sync #(
     // Words 5 and 4
     logic [PhaseW-1:0]           freq;
     logic signed [EsnoW-1:0]     esn0;
-    logic [7:0]                  slips;
+    logic                        slip;         // ended at a pilot block at another rotation
+    logic                        pilot_due;    // block complete, checked on the next symbol
+    logic [5:0]                  spare;
     logic [TsW-1:0]              timestamp;    // 256 S0 until lock
     // Words 3 to 0
     logic [UwLen-1:0][PairW-1:0] window;       // soft pairs {Q, I}, newest in entry 0
@@ -126,7 +123,9 @@ module cbd_frame_sync #(
     StJobEnd    = 4'd7,
     StOverrun   = 4'd8,
     StFinish    = 4'd9,
-    StStore     = 4'd10
+    StStore     = 4'd10,
+    StRotate    = 4'd11,
+    StRank      = 4'd12
   } state_e;
 
   // ARITHMETIC
@@ -156,64 +155,6 @@ module cbd_frame_sync #(
     endcase
   endfunction
 
-  function automatic logic signed [SumW-1:0] correlate(
-      logic [UwLen-1:0] bits, logic [UwLen-1:0] mask, logic [UwLen-1:0][SoftW-1:0] values);
-    logic signed [SumW-1:0] sum;
-    sum = '0;
-    for (int unsigned p = 0; p < UwLen; p++) begin
-      if (mask[p]) begin
-        if (bits[p]) begin
-          sum = sum - SumW'($signed(values[p]));
-        end else begin
-          sum = sum + SumW'($signed(values[p]));
-        end
-      end
-    end
-    return sum;
-  endfunction
-
-  // c(r) from the correlations of the I and the Q values of the pairs
-  function automatic logic signed [CorrW-1:0] rotation_corr(
-      logic [1:0] r, logic signed [SumW-1:0] corr_i, logic signed [SumW-1:0] corr_q,
-      logic two_components);
-    logic signed [CorrW-1:0] a;
-    logic signed [CorrW-1:0] b;
-    a = CorrW'(corr_i);
-    b = CorrW'(corr_q);
-    if (two_components) begin
-      case (r)
-        2'd0: return a + b;
-        2'd1: return b - a;
-        2'd2: return -a - b;
-        default: return a - b;
-      endcase
-    end
-    case (r)
-      2'd0: return a;
-      2'd1: return b;
-      2'd2: return -a;
-      default: return -b;
-    endcase
-  endfunction
-
-  function automatic logic signed [CorrW-1:0] scaled_thr(logic [7:0] thr, logic two_components);
-    return two_components ? CorrW'(thr) + CorrW'(thr >> 1) : CorrW'(thr);
-  endfunction
-
-  typedef struct packed {
-    logic                    valid;
-    logic [CandidateW-1:0]   index;  // {alignment, r}
-    logic signed [CorrW-1:0] value;
-  } candidate_t;
-
-  // The left one wins a tie, so a tree over candidates in index order keeps the lowest index
-  function automatic candidate_t pick(candidate_t left, candidate_t right);
-    if (right.valid && (!left.valid || right.value > left.value)) begin
-      return right;
-    end
-    return left;
-  endfunction
-
   // STATE
 
   state_e                          state_q;
@@ -233,20 +174,14 @@ module cbd_frame_sync #(
   logic                            retire_pending_q;  // token handled, retire after the write-back
   logic                            retire_pending_d;
   logic             [WordIdxW-1:0] load_word;
-  logic signed      [    SumW-1:0] sum_i_q;
-  logic signed      [    SumW-1:0] sum_q_q;
-  logic signed      [    SumW-1:0] sum_skew_q;  // I and Q correlations of OQPSK alignment 1
-  logic signed      [    SumW-1:0] sum_reflected_q;
 
   logic                            lock_d;
-  logic                            slip_d;
   logic                            retire_d;
   logic                            finishing_d;
   logic                            init_d;
   logic                            rec_write_d;
   rec_write_t                      rec_write_data_d;
   logic                            lock_q;
-  logic                            slip_q;
   logic                            retire_q;
   logic                            finishing_q;
   logic                            init_q;
@@ -254,6 +189,7 @@ module cbd_frame_sync #(
   rec_write_t                      rec_write_data_q;
 
   logic                            beat_take;
+  logic                            data_take;  // write the current data symbol
   logic                            qpsk;
   logic                            oqpsk;
 
@@ -292,6 +228,8 @@ module cbd_frame_sync #(
   // shift reflects the constellation.
   logic             skewed;
   logic [PairW-1:0] pair;
+  logic [PairW-1:0] data_now;  // pair of the data symbol to write
+  logic [SoftW-1:0] data_before_q;  // Q of the beat before it
   logic [PairW-1:0] pair_aligned;
   logic [PairW-1:0] pair_rotated;
 
@@ -300,101 +238,63 @@ module cbd_frame_sync #(
     qpsk ? quantize(beat_q.value.q[MfW-1:SoftShift]) : SoftW'(0),
     quantize(beat_q.value.i[MfW-1:SoftShift])
   };
-  assign pair_aligned = skewed ? {~pair[SoftW-1:0], st_q.window[0][PairW-1:SoftW]} : pair;
+
+  // The symbol that triggered a pilot check is written after the check, from the shifted window
+  assign data_now = (state_q == StSymbol) ? pair : st_q.window[0];
+  assign data_before_q = (state_q == StSymbol) ? st_q.window[0][PairW-1:SoftW] :
+      st_q.window[1][PairW-1:SoftW];
+  assign pair_aligned = skewed ? {~data_now[SoftW-1:0], data_before_q} : data_now;
   assign pair_rotated = rotate_soft(st_q.rotation, pair_aligned);
 
   // CORRELATOR
 
-  // The UW takes the whole window and a pilot block its newest 16 pairs. Pattern bits map to
-  // window entries directly, because bit 0 of either pattern is the newest symbol.
-  logic        [UwLen-1:0]            pattern;
-  logic        [UwLen-1:0]            pattern_mask;
-  logic        [UwLen-1:0][SoftW-1:0] window_i;
-  logic        [UwLen-1:0][SoftW-1:0] window_q;
-  logic        [UwLen-1:0][SoftW-1:0] window_q_before;  // Q of the beat before each entry
-  logic        [SoftW-1:0]            dropped_q;  // Q of the beat that left the window
-  logic signed [ SumW-1:0]            sum_i;
-  logic signed [ SumW-1:0]            sum_q;
-  logic signed [ SumW-1:0]            sum_skew;
-  logic signed [ SumW-1:0]            pattern_sum;  // sum of u
-  logic signed [ SumW-1:0]            sum_reflected;  // Q correlation of alignment 1
+  logic [SoftW-1:0] dropped_q;  // Q of the beat that left the window
+  logic             uw_found;
+  logic [      1:0] best;
+  logic             best_skewed;
+  logic             pilot_fail;
+  logic             pilot_slip;
 
-  assign pattern      = st_q.locked ? UwLen'(st_q.pilot) : st_q.uw;
-  assign pattern_mask = st_q.locked ? UwLen'({PilotLen{1'b1}}) : '1;
-
-  always_comb begin
-    for (int unsigned p = 0; p < UwLen; p++) begin
-      window_i[p] = st_q.window[p][SoftW-1:0];
-      window_q[p] = st_q.window[p][PairW-1:SoftW];
-    end
-    for (int unsigned p = 0; p < UwLen - 1; p++) begin
-      window_q_before[p] = st_q.window[p+1][PairW-1:SoftW];
-    end
-    window_q_before[UwLen-1] = dropped_q;
-  end
-
-  assign sum_i    = correlate(pattern, pattern_mask, window_i);
-  assign sum_q    = correlate(pattern, pattern_mask, window_q);
-  assign sum_skew = correlate(pattern, pattern_mask, window_q_before);
-
-  // The sum of u times ~a is minus the sum of u times (a + 1)
-  assign pattern_sum = correlate(pattern, pattern_mask, {UwLen{SoftW'(1)}});
-  assign sum_reflected = -sum_i - pattern_sum;
-
-  // Candidates {alignment, r}, relative to the current R once locked
-  logic signed [CorrW-1:0] corr_aligned[           4];
-  logic signed [CorrW-1:0] corr_skewed [           4];
-  candidate_t              candidate   [  Candidates];
-  candidate_t              round1      [Candidates/2];
-  candidate_t              round2      [Candidates/4];
-  candidate_t              winner;
-  logic signed [CorrW-1:0] corr_best;
-  logic        [      1:0] best;
-  logic                    best_skewed;
-  logic                    uw_found;
-
-  always_comb begin
-    for (int unsigned r = 0; r < 4; r++) begin
-      corr_aligned[r] = rotation_corr(2'(r), sum_i_q, sum_q_q, qpsk);
-      corr_skewed[r]  = rotation_corr(2'(r), sum_skew_q, sum_reflected_q, qpsk);
-    end
-    for (int unsigned r = 0; r < 4; r++) begin
-      candidate[r].valid   = 1'b1;
-      candidate[r].index   = CandidateW'(r);
-      candidate[r+4].valid = oqpsk && !st_q.locked;
-      candidate[r+4].index = CandidateW'(r + 4);
-      candidate[r+4].value = corr_skewed[r];
-      if (!st_q.locked) begin
-        candidate[r].value = corr_aligned[r];
-      end else if (skewed) begin
-        candidate[r].value = corr_skewed[2'(r+st_q.rotation)];
-      end else begin
-        candidate[r].value = corr_aligned[2'(r+st_q.rotation)];
-      end
-    end
-    for (int unsigned k = 0; k < Candidates / 2; k++) begin
-      round1[k] = pick(candidate[2*k], candidate[2*k+1]);
-    end
-    for (int unsigned k = 0; k < Candidates / 4; k++) begin
-      round2[k] = pick(round1[2*k], round1[2*k+1]);
-    end
-    winner = pick(round2[0], round2[1]);
-  end
-
-  assign corr_best   = winner.value;
-  assign best        = winner.index[1:0];
-  assign best_skewed = winner.index[AlignBit];
-  assign uw_found    = (corr_best >= scaled_thr(st_q.uw_thr, qpsk));
+  cbd_sync_correlator u_correlator (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .correlate_i  (state_q == StCorrelate),
+      .rotate_i     (state_q == StRotate),
+      .rank_i       (state_q == StRank),
+      .window_i     (st_q.window),
+      .dropped_q_i  (dropped_q),
+      .uw_i         (st_q.uw),
+      .pilot_i      (st_q.pilot),
+      .locked_i     (st_q.locked),
+      .qpsk_i       (qpsk),
+      .oqpsk_i      (oqpsk),
+      .skewed_i     (skewed),
+      .rotation_i   (st_q.rotation),
+      .uw_thr_i     (st_q.uw_thr),
+      .pilot_thr_i  (st_q.pilot_thr),
+      .loss_thr_i   (st_q.loss_thr),
+      .uw_found_o   (uw_found),
+      .uw_rotation_o(best),
+      .uw_skewed_o  (best_skewed),
+      .pilot_fail_o (pilot_fail),
+      .pilot_slip_o (pilot_slip)
+  );
 
   // TIMESTAMP AT LOCK
 
-  // The offsets from 256 S0 of both alignments are registered in the correlate cycle, so that the
-  // lock cycle has one adder
-  logic        [         31:0] tau_uw     [2];
-  logic        [TsOffsetW-1:0] tau_scaled [2];  // in 1/256 sample
+  // The offsets from 256 S0 of both alignments are registered in the correlate step. They are
+  // added to 256 S0 in two halves, the low one in the rotate step and the high one with its carry
+  // in the rank step, so that the lock cycle only selects.
+  logic        [         31:0] tau_uw        [2];
+  logic        [TsOffsetW-1:0] tau_scaled    [2];  // in 1/256 sample
   logic        [TsOffsetW-1:0] delay;
-  logic signed [TsOffsetW-1:0] ts_offset  [2];
-  logic signed [TsOffsetW-1:0] ts_offset_q[2];
+  logic signed [TsOffsetW-1:0] ts_offset     [2];
+  logic signed [TsOffsetW-1:0] ts_offset_q   [2];
+  logic        [      TsW-1:0] ts_offset_wide[2];
+  logic        [     TsLowW:0] ts_low        [2];  // with its carry
+  logic        [     TsLowW:0] ts_low_q      [2];
+  logic        [      TsW-1:0] ts_sum        [2];
+  logic        [      TsW-1:0] ts_sum_q      [2];
   logic        [      TsW-1:0] timestamp;
 
   assign tau_uw[0] = beat_q.tau - (oqpsk ? UwSpanOqpsk : UwSpan);
@@ -409,7 +309,33 @@ module cbd_frame_sync #(
     end
   end
 
-  assign timestamp = st_q.timestamp + TsW'(ts_offset_q[best_skewed]);
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      ts_offset_wide[k] = TsW'(ts_offset_q[k]);
+      ts_low[k] = {1'b0, st_q.timestamp[TsLowW-1:0]} + {1'b0, ts_offset_wide[k][TsLowW-1:0]};
+      ts_sum[k] = {
+        st_q.timestamp[TsW-1:TsLowW] + ts_offset_wide[k][TsW-1:TsLowW] +
+            (TsW - TsLowW)'(ts_low_q[k][TsLowW]),
+        ts_low_q[k][TsLowW-1:0]
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ts_low_q <= '{default: '0};
+      ts_sum_q <= '{default: '0};
+    end else begin
+      if (state_q == StRotate) begin
+        ts_low_q <= ts_low;
+      end
+      if (state_q == StRank) begin
+        ts_sum_q <= ts_sum;
+      end
+    end
+  end
+
+  assign timestamp = ts_sum_q[best_skewed];
 
   // ES/N0
 
@@ -477,7 +403,7 @@ module cbd_frame_sync #(
     init_pending_d   = init_pending_q;
     retire_pending_d = retire_pending_q;
     lock_d           = 1'b0;
-    slip_d           = 1'b0;
+    data_take        = 1'b0;
     retire_d         = 1'b0;
     finishing_d      = 1'b0;
     init_d           = 1'b0;
@@ -561,30 +487,29 @@ module cbd_frame_sync #(
                 state_d = StCorrelate;
               end
             end
+          end else if (st_q.pilot_due) begin
+            state_d = StCorrelate;
           end else if (st_q.in_pilot) begin
             st_d.pilot_pos = st_q.pilot_pos + 1'b1;
             if (st_q.pilot_pos == PilotPosW'(PilotLen - 1)) begin
-              state_d = StCorrelate;
+              st_d.in_pilot  = 1'b0;
+              st_d.pilot_due = 1'b1;
             end
           end else begin
-            rec_write_d = 1'b1;
-            rec_write_data_d.ctx = ctx_q;
-            rec_write_data_d.addr = st_q.data_count;
-            rec_write_data_d.data = qpsk ? pair_rotated : {SoftW'(0), pair_rotated[SoftW-1:0]};
-            st_d.data_count = st_q.data_count + 1'b1;
-            if (st_d.data_count == st_q.payload_len) begin
-              st_d.finished = 1'b1;
-              status_d      = cbd_pkg::StatusOk;
-              end_pending_d = 1'b1;
-            end else if (st_d.data_count[BlockW-1:0] == '0) begin
-              st_d.in_pilot  = 1'b1;
-              st_d.pilot_pos = '0;
-            end
+            data_take = 1'b1;
           end
         end
       end
 
       StCorrelate: begin
+        state_d = StRotate;
+      end
+
+      StRotate: begin
+        state_d = StRank;
+      end
+
+      StRank: begin
         state_d = StDecide;
       end
 
@@ -602,17 +527,15 @@ module cbd_frame_sync #(
             end
           end
         end else begin
-          st_d.in_pilot = 1'b0;
-          if (corr_best < scaled_thr(st_q.loss_thr, qpsk)) begin
+          // A failed block ends the burst before its trigger symbol is written
+          st_d.pilot_due = 1'b0;
+          if (pilot_fail) begin
             st_d.finished = 1'b1;
+            st_d.slip     = pilot_slip;
             status_d      = cbd_pkg::StatusLost;
             end_pending_d = 1'b1;
-          end else if (best != 2'd0 && corr_best >= scaled_thr(st_q.pilot_thr, qpsk)) begin
-            st_d.rotation = st_q.rotation + best;
-            if (st_q.slips != 8'(SlipMax)) begin
-              st_d.slips = st_q.slips + 1'b1;
-            end
-            slip_d = 1'b1;
+          end else begin
+            data_take = 1'b1;
           end
         end
       end
@@ -661,6 +584,23 @@ module cbd_frame_sync #(
 
       default: state_d = StIdle;
     endcase
+
+    // DATA SYMBOL
+    if (data_take) begin
+      rec_write_d = 1'b1;
+      rec_write_data_d.ctx = ctx_q;
+      rec_write_data_d.addr = st_q.data_count;
+      rec_write_data_d.data = qpsk ? pair_rotated : {SoftW'(0), pair_rotated[SoftW-1:0]};
+      st_d.data_count = st_q.data_count + 1'b1;
+      if (st_d.data_count == st_q.payload_len) begin
+        st_d.finished = 1'b1;
+        status_d      = cbd_pkg::StatusOk;
+        end_pending_d = 1'b1;
+      end else if (st_d.data_count[BlockW-1:0] == '0) begin
+        st_d.in_pilot  = 1'b1;
+        st_d.pilot_pos = '0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -674,14 +614,9 @@ module cbd_frame_sync #(
       end_pending_q    <= 1'b0;
       init_pending_q   <= 1'b0;
       retire_pending_q <= 1'b0;
-      sum_i_q          <= '0;
-      sum_q_q          <= '0;
-      sum_skew_q       <= '0;
-      sum_reflected_q  <= '0;
       ts_offset_q      <= '{default: '0};
       dropped_q        <= '0;
       lock_q           <= 1'b0;
-      slip_q           <= 1'b0;
       retire_q         <= 1'b0;
       finishing_q      <= 1'b0;
       init_q           <= 1'b0;
@@ -696,7 +631,6 @@ module cbd_frame_sync #(
       init_pending_q   <= init_pending_d;
       retire_pending_q <= retire_pending_d;
       lock_q           <= lock_d;
-      slip_q           <= slip_d;
       retire_q         <= retire_d;
       finishing_q      <= finishing_d;
       init_q           <= init_d;
@@ -712,11 +646,7 @@ module cbd_frame_sync #(
         dropped_q <= st_q.window[UwLen-1][PairW-1:SoftW];
       end
       if (state_q == StCorrelate) begin
-        sum_i_q         <= sum_i;
-        sum_q_q         <= sum_q;
-        sum_skew_q      <= sum_skew;
-        sum_reflected_q <= sum_reflected;
-        ts_offset_q     <= ts_offset;
+        ts_offset_q <= ts_offset;
       end
     end
   end
@@ -731,7 +661,7 @@ module cbd_frame_sync #(
     finish_o.segment = st_q.segment;
     finish_o.ctx     = ctx_q;
     finish_o.symbols = (PayloadW + 1)'(st_q.data_count);
-    finish_o.slips   = st_q.slips;
+    finish_o.slips   = 8'(st_q.slip);
     finish_o.freq    = st_q.freq;
     finish_o.esn0    = st_q.esn0;
     if (st_q.locked) begin
@@ -744,7 +674,6 @@ module cbd_frame_sync #(
   assign finish_valid_o   = (state_q == StFinish);
   assign lock_o           = lock_q;
   assign lock_ctx_o       = ctx_q;
-  assign slip_o           = slip_q;
   assign retire_o         = retire_q;
   assign retire_ctx_o     = ctx_q;
   assign finishing_o      = finishing_q;
@@ -852,9 +781,9 @@ module cbd_frame_sync #(
   assert property (finish_valid_o && finish_ready_i |-> retire_o || retire_sent_q)
   else $error("cbd_frame_sync: finish of context %0d ahead of its retire", ctx_q);
 
-  candidate_found_a :
-  assert property (state_q == StDecide |-> winner.valid)
-  else $error("cbd_frame_sync: no valid correlation candidate");
+  pilot_due_after_block_a :
+  assert property (state_q == StSymbol && st_q.pilot_due |-> st_q.locked && !st_q.in_pilot)
+  else $error("cbd_frame_sync: pilot check due outside a locked burst or inside a block");
 
   skewed_only_oqpsk_a :
   assert property (st_q.locked && !oqpsk |-> !st_q.search[AlignBit])

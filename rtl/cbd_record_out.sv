@@ -40,6 +40,7 @@ module cbd_record_out #(
     // RECORD EVENTS TO THE REGISTERS
     output logic                    record_o,
     output cbd_pkg::status_e        record_status_o,
+    output logic                    record_slip_o,
     output logic             [31:0] record_catchup_o,
 
     output logic busy_o  // a record is queued or being sent
@@ -542,6 +543,7 @@ module cbd_record_out #(
   assign release_ctx_o    = send_ctx_q;
   assign record_o         = last_pop;
   assign record_status_o  = header_q.status;
+  assign record_slip_o    = header_q.slips != '0;
   assign record_catchup_o = catchup_q;
   assign busy_o           = (send_state_q != SendIdle) || (order_count_q != '0) || row1_pending_q;
 

@@ -126,12 +126,12 @@ module cbd_top #(
   logic              finish_valid;
   logic              finish_ready;
   header_t           finish;
-  logic              slip;
 
   logic              release_valid;
   logic [CtxW-1:0]   release_ctx;
   logic              record_event;
   status_e           record_status;
+  logic              record_slip;
   logic [      31:0] record_catchup;
   logic              record_pending;
 
@@ -382,7 +382,6 @@ module cbd_top #(
       .finish_valid_o  (finish_valid),
       .finish_ready_i  (finish_ready),
       .finish_o        (finish),
-      .slip_o          (slip),
       .busy_o          ()
   );
 
@@ -411,6 +410,7 @@ module cbd_top #(
       .release_ctx_o   (release_ctx),
       .record_o        (record_event),
       .record_status_o (record_status),
+      .record_slip_o   (record_slip),
       .record_catchup_o(record_catchup),
       .busy_o          (record_pending)
   );
@@ -427,7 +427,7 @@ module cbd_top #(
     back_events        = '0;
     back_events.record = record_event;
     back_events.status = record_status;
-    back_events.slip   = slip;
+    back_events.slip   = record_event && record_slip;
   end
 
   cbd_regs #(

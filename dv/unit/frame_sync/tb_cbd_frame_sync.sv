@@ -39,7 +39,6 @@ module tb_cbd_frame_sync;
   logic                  finish_valid;
   logic                  finish_ready;
   header_t               finish;
-  logic                  slip;
   logic                  busy;
 
   cbd_frame_sync #(
@@ -63,7 +62,6 @@ module tb_cbd_frame_sync;
       .finish_valid_o  (finish_valid),
       .finish_ready_i  (finish_ready),
       .finish_o        (finish),
-      .slip_o          (slip),
       .busy_o          (busy)
   );
 
@@ -171,8 +169,6 @@ module tb_cbd_frame_sync;
     int soft_b[$];
     int dero_i[$];
     int dero_q[$];
-    int pilot_i[$];  // pilot pairs, rotated by R
-    int pilot_q[$];
     bit locked;
     bit finished;
     bit ending;
@@ -183,6 +179,8 @@ module tb_cbd_frame_sync;
     int lock_rotation;
     int data_count;
     bit in_pilot;
+    int pilot_beats;
+    bit pilot_due;  // block complete, checked on the next symbol beat
     int slips;
     logic [71:0] timestamp;
     int esn0;
@@ -240,15 +238,64 @@ module tb_cbd_frame_sync;
       return c;
     endfunction
 
-    function int pilot_corr(int r);
+    // M over the 32 beats (a(n), b(n)) of the window, with m(s) = s or -1 - s
+    function int window_magnitude();
+      int sum;
+      sum = 0;
+      for (int n = soft_a.size() - 32; n < soft_a.size(); n++) begin
+        sum += (soft_a[n] >= 0 ? soft_a[n] : -1 - soft_a[n]);
+        sum += (soft_b[n] >= 0 ? soft_b[n] : -1 - soft_b[n]);
+      end
+      return sum;
+    endfunction
+
+    // c(a, o, r) of the pilot block whose first beat is p
+    function int pilot_corr(int align, int p, int o, int r);
       int c;
       c = 0;
       for (int i = 0; i < 16; i++) begin
-        int ri, rq;
-        rot(r, pilot_i[i], pilot_q[i], ri, rq);
+        int si, sq, di, dq, ri, rq;
+        pair(align, p + o + i, si, sq, di, dq);
+        rot(rotation + r, si, sq, ri, rq);
         c += (cfg.pilot[15-i] ? -1 : 1) * proj(ri, rq);
       end
       return c;
+    endfunction
+
+    // Pilot rules in their order: 0 passed, 1 off grid, 2 below the loss threshold, 3 at
+    // another rotation
+    function int pilot_rule(int p);
+      int best;
+      int c0;
+      int c1;
+      bit off_valid;
+      best = 0;
+      c0   = pilot_corr(alignment, p, 0, 0);
+      for (int r = 1; r < 4; r++) begin
+        int c;
+        c = pilot_corr(alignment, p, 0, r);
+        if (c > c0) begin
+          best = r;
+          c0   = c;
+        end
+      end
+      off_valid = 1'b0;
+      c1 = 0;
+      for (int other = 0; other < (oqpsk() ? 2 : 1); other++) begin
+        for (int o = -1; o <= 1; o++) begin
+          if (other == 0 && o == 0) continue;
+          for (int r = 0; r < 4; r++) begin
+            int c;
+            c = pilot_corr(alignment ^ other, p, o, r);
+            if (!off_valid || c > c1) c1 = c;
+            off_valid = 1'b1;
+          end
+        end
+      end
+      if (off_valid && c1 > c0 && c1 >= threshold(cfg.pilot_thr)) return 1;
+      if (c0 < threshold(cfg.loss_thr)) return 2;
+      if (best != 0) return 3;
+      return 0;
     endfunction
 
     function int estimate_esn0();
@@ -303,6 +350,7 @@ module tb_cbd_frame_sync;
   int exp_slips = 0;
   int lock_alignment[int];  // by burst, as the model found it
   int lock_corr[int][8];  // c of {alignment, r} at lock, by burst
+  int failed_rule[int];  // pilot rule that ended the burst, by burst
 
   function automatic header_t model_header(int ctx);
     header_t h;
@@ -356,7 +404,7 @@ module tb_cbd_frame_sync;
         end
       end
     end
-    if (best_c < m.threshold(m.cfg.uw_thr)) return;
+    if (best_c < m.threshold(m.cfg.uw_thr) || 16 * best_c < 10 * m.window_magnitude()) return;
 
     begin
       logic [31:0] span;
@@ -399,35 +447,29 @@ module tb_cbd_frame_sync;
       return;
     end
 
-    m.pair(m.alignment, m.soft_a.size() - 1, si, sq, di, dq);
-    if (m.in_pilot) begin
-      int ri, rq;
-      rot(m.rotation, si, sq, ri, rq);
-      m.pilot_i.push_back(ri);
-      m.pilot_q.push_back(rq);
-      if (m.pilot_i.size() == 16) begin
-        int best;
-        int best_c;
-        best   = 0;
-        best_c = m.pilot_corr(0);
-        for (int r = 1; r < 4; r++) begin
-          int c;
-          c = m.pilot_corr(r);
-          if (c > best_c) begin
-            best   = r;
-            best_c = c;
-          end
-        end
-        m.in_pilot = 1'b0;
-        m.pilot_i.delete();
-        m.pilot_q.delete();
-        if (best_c < m.threshold(m.cfg.loss_thr)) begin
-          model_finish(ctx, StatusLost);
-        end else if (best != 0 && best_c >= m.threshold(m.cfg.pilot_thr)) begin
-          m.rotation = (m.rotation + best) & 3;
-          if (m.slips < 255) m.slips++;
+    // The check comes first on the beat after the block, and a failed block ends the burst
+    // before that symbol is written
+    if (m.pilot_due) begin
+      int rule;
+      m.pilot_due = 1'b0;
+      rule = m.pilot_rule(m.soft_a.size() - 17);
+      if (rule != 0) begin
+        failed_rule[burst] = rule;
+        if (rule == 3) begin
+          m.slips = 1;
           exp_slips++;
         end
+        model_finish(ctx, StatusLost);
+        return;
+      end
+    end
+
+    m.pair(m.alignment, m.soft_a.size() - 1, si, sq, di, dq);
+    if (m.in_pilot) begin
+      m.pilot_beats++;
+      if (m.pilot_beats == 16) begin
+        m.in_pilot  = 1'b0;
+        m.pilot_due = 1'b1;
       end
     end else begin
       rec_write_t w;
@@ -442,6 +484,7 @@ module tb_cbd_frame_sync;
         model_finish(ctx, StatusOk);
       end else if (m.data_count % 256 == 0) begin
         m.in_pilot = 1'b1;
+        m.pilot_beats = 0;
       end
     end
   endfunction
@@ -503,6 +546,11 @@ module tb_cbd_frame_sync;
     int slip_block;  // pilot block from which the channel turns further, -1 for none
     int slip_turn;
     int weak_block;  // pilot block sent at weak_amplitude, -1 for none
+    int lost_block;  // pilot block whose check ends the burst as LOST, -1 for none
+    int want_rule;  // rule of that check: 1 off grid, 2 below the loss threshold, 3 turned
+    int shift_data;  // data symbol at which a beat is added or dropped, -1 for none
+    int beat_shift;  // +1 for an added beat, -1 for a dropped data symbol
+    int skew_data;  // data symbol from which OQPSK beats are paired as in alignment 1, -1 for none
     int weak_amplitude;  // zero for no signal
     int noise;  // peak of the uniform noise per component
     int amplitude;  // per component, zero for the nominal 4096 or 2896
@@ -636,6 +684,7 @@ module tb_cbd_frame_sync;
     int xq[$];
     int rotations[$];
     bit silent[$];
+    int skew_beat;
     iq_t symbols[$];
     token_t tok;
     job_t job;
@@ -680,19 +729,31 @@ module tb_cbd_frame_sync;
     end
 
     // Payload with a pilot block after every 256 data symbols when more are due
-    data  = 0;
+    data = 0;
     block = 0;
+    skew_beat = -1;
     while (data < b.payload) begin
       bit bi;
       bit bq;
       int amp_i;
       int amp_q;
+      if (data == b.skew_data && skew_beat < 0) skew_beat = xi.size();
+      if (data == b.shift_data && b.beat_shift > 0) begin
+        xi.push_back(amp);
+        xq.push_back(two ? amp : 0);
+        rotations.push_back(r);
+        silent.push_back(1'b0);
+      end
       bi = $urandom_range(1);
       bq = two ? $urandom_range(1) : 1'b0;
       amp_i = b.sweep ? SweepTable[data%24] : amp;
       amp_q = b.sweep ? SweepTable[(data+7)%24] : amp;
       payload_i[id].push_back(bi);
       payload_q[id].push_back(bq);
+      if (data == b.shift_data && b.beat_shift < 0) begin
+        data++;
+        continue;
+      end
       xi.push_back(b.q_only ? 0 : (bi ? -amp_i : amp_i));
       xq.push_back(two ? (b.q_zero ? 0 : (bq ? -amp_q : amp_q)) : (bi ? -1 : 1) * b.bpsk_q);
       rotations.push_back(r);
@@ -713,8 +774,9 @@ module tb_cbd_frame_sync;
           rotations.push_back(r);
           silent.push_back(block == b.weak_block && b.weak_amplitude == 0);
         end
-        if (block == b.weak_block && b.want_status == StatusLost && end_position < 0) begin
-          end_position = xi.size() - 1;
+        // The check of the block is made on the beat after it, which moves with the shift
+        if (block == b.lost_block && end_position < 0) begin
+          end_position = xi.size() - b.beat_shift;
         end
         block++;
       end
@@ -829,7 +891,7 @@ module tb_cbd_frame_sync;
         s.index = SymbolW'(index);
         // The I of the symbol at index n is centred on MF sample 4 n, its OQPSK Q two later. Half
         // a symbol late, a beat carries the negated Q of one symbol and the I of the next.
-        if (b.skewed) begin
+        if (b.skewed || (skew_beat >= 0 && beat >= skew_beat)) begin
           s.tau = 32'(4 * index + 2) << 16;
           s.value.i = 16'(saturate16((beat > 0) ? -int'(symbols[beat-1].q) : -amp));
           s.value.q = symbols[beat].i;
@@ -893,6 +955,11 @@ module tb_cbd_frame_sync;
     b.slip_block = -1;
     b.slip_turn = 0;
     b.weak_block = -1;
+    b.lost_block = -1;
+    b.want_rule = 0;
+    b.shift_data = -1;
+    b.beat_shift = 0;
+    b.skew_data = -1;
     b.weak_amplitude = 0;
     b.noise = 300;
     b.amplitude = 0;
@@ -982,35 +1049,45 @@ module tb_cbd_frame_sync;
     b.want_symbols = 0;
     bursts.push_back(b);
 
-    // Pilot blocks: a quarter-turn slip re-resolved, a half-turn slip, and a collapse. The header
-    // keeps the rotation found at lock.
+    // Pilot blocks: a quarter-turn and a half-turn slip, and a collapse. Each ends the burst as
+    // LOST with the data symbols before the block, and the header keeps the rotation found at lock.
     if (Cfg.enable_qpsk) begin
       b = default_burst("qpsk slip at block 0", 9, ModeQpsk, Rate4800);
       b.payload = 700;
-      b.want_symbols = 700;
       b.channel_rotation = 1;
       b.want_rotation = 1;
       b.slip_block = 0;
       b.slip_turn = 1;
+      b.lost_block = 0;
+      b.want_rule = 3;
+      b.want_status = StatusLost;
+      b.want_symbols = 256;
       b.want_slips = 1;
       bursts.push_back(b);
       b = default_burst("qpsk lost at block 1", 10, ModeQpsk, Rate2400);
       b.payload = 800;
       b.weak_block = 1;
+      b.lost_block = 1;
+      b.want_rule = 2;
       b.want_status = StatusLost;
       b.want_symbols = 512;
       bursts.push_back(b);
     end
     b = default_burst("bpsk slip at block 1", 11, ModeBpsk, Rate4800);
     b.payload = 600;
-    b.want_symbols = 600;
     b.slip_block = 1;
     b.slip_turn = 2;
+    b.lost_block = 1;
+    b.want_rule = 3;
+    b.want_status = StatusLost;
+    b.want_symbols = 512;
     b.want_slips = 1;
     bursts.push_back(b);
     b = default_burst("bpsk lost at block 0", 12, ModeBpsk, Rate4800);
     b.payload = 300;
     b.weak_block = 0;
+    b.lost_block = 0;
+    b.want_rule = 2;
     b.want_status = StatusLost;
     b.want_symbols = 256;
     bursts.push_back(b);
@@ -1106,22 +1183,27 @@ module tb_cbd_frame_sync;
       b = default_burst("qpsk weak pilot block", 21, ModeQpsk, Rate4800);
       b.payload = 300;
       b.weak_block = 0;
+      b.lost_block = 0;
+      b.want_rule = 2;
       b.weak_amplitude = 1024;
       b.noise = 0;
       b.want_status = StatusLost;
       b.want_symbols = 256;
       bursts.push_back(b);
+      // A block turned a quarter at 1536 gives c0 = 48 at r = 1, between 36 and 72, and still
+      // ends the burst
       b = default_burst("qpsk pilot between thresholds", 28, ModeQpsk, Rate4800);
       b.payload = 700;
-      b.want_symbols = 700;
       b.noise = 0;
       b.slip_block = 0;
       b.slip_turn = 1;
       b.weak_block = 0;
       b.weak_amplitude = 1536;
+      b.lost_block = 0;
+      b.want_rule = 3;
+      b.want_status = StatusLost;
+      b.want_symbols = 256;
       b.want_slips = 1;
-      b.unchecked_first = 256;
-      b.unchecked_last = 511;
       bursts.push_back(b);
       b = default_burst("qpsk tie of rotations 0 and 1", 22, ModeQpsk, Rate2400);
       b.q_only = 1'b1;
@@ -1155,14 +1237,18 @@ module tb_cbd_frame_sync;
       b = default_burst("oqpsk alignment 1 slip at block 0", 30, ModeOqpsk, Rate4800);
       b.skewed = 1'b1;
       b.payload = 600;
-      b.want_symbols = 600;
       b.channel_rotation = 2;
       b.want_rotation = 2;
       b.want_alignment = 1;
       b.slip_block = 0;
       b.slip_turn = 3;
+      b.lost_block = 0;
+      b.want_rule = 3;
+      b.want_status = StatusLost;
+      b.want_symbols = 256;
       b.want_slips = 1;
       bursts.push_back(b);
+
 
       // Noise-free at 2896 every rotated pair is (2896 u, 2896 u), so
       // p(i) = (5792 * 181) >>> 8 = 4095 and E = 32 * 2 * 2896^2
@@ -1251,6 +1337,89 @@ module tb_cbd_frame_sync;
     b.want_symbols = 40;
     b.start = 64'hFFFF_FFFF_0000_0000;
     bursts.push_back(b);
+
+    // Pilot check cases, last so that the noise of the bursts above stays the same
+    // The block ends in the middle of a job, so the check is made in the same job
+    b = default_burst("bpsk lost at block 0 inside a job", 12, ModeBpsk, Rate4800);
+    b.preamble = 33;
+    b.payload = 300;
+    b.weak_block = 0;
+    b.lost_block = 0;
+    b.want_rule = 2;
+    b.want_status = StatusLost;
+    b.want_symbols = 256;
+    b.start = 64'h80_0000;
+    bursts.push_back(b);
+
+    // Payload 257: the trigger symbol is the last one. It is not written after a failed check,
+    // and it ends the burst as OK after a passed one.
+    b = default_burst("bpsk payload 257 lost at block 0", 1, ModeBpsk, Rate2400);
+    b.payload = 257;
+    b.weak_block = 0;
+    b.lost_block = 0;
+    b.want_rule = 2;
+    b.want_status = StatusLost;
+    b.want_symbols = 256;
+    b.start = 64'h90_0000;
+    bursts.push_back(b);
+    b = default_burst("bpsk payload 257", 2, ModeBpsk, Rate4800);
+    b.payload = 257;
+    b.want_symbols = 257;
+    b.start = 64'hA0_0000;
+    bursts.push_back(b);
+
+    // A beat added or a data symbol dropped before block 0 puts the block one beat off grid
+    b = default_burst("bpsk block one beat late", 3, ModeBpsk, Rate4800);
+    b.payload = 300;
+    b.shift_data = 100;
+    b.beat_shift = 1;
+    b.lost_block = 0;
+    b.want_rule = 1;
+    b.want_status = StatusLost;
+    b.want_symbols = 256;
+    b.unchecked_first = 100;
+    b.unchecked_last = 255;
+    b.start = 64'hB0_0000;
+    bursts.push_back(b);
+    b = default_burst("bpsk block one beat early", 5, ModeBpsk, Rate2400);
+    b.payload = 300;
+    b.shift_data = 100;
+    b.beat_shift = -1;
+    b.lost_block = 0;
+    b.want_rule = 1;
+    b.want_status = StatusLost;
+    b.want_symbols = 256;
+    b.unchecked_first = 100;
+    b.unchecked_last = 255;
+    b.start = 64'hC0_0000;
+    bursts.push_back(b);
+
+    // The burst ends as OVERRUN when the job that holds the trigger symbol is void, so the turned
+    // block is never checked. Beats 320 to 335 of the block end job 83.
+    b = default_burst("bpsk void job before the check", 6, ModeBpsk, Rate4800);
+    b.payload = 300;
+    b.slip_block = 0;
+    b.slip_turn = 2;
+    b.ending = EndVoid;
+    b.cut_job = 84;
+    b.want_status = StatusOverrun;
+    b.want_symbols = 256;
+    b.start = 64'hD0_0000;
+    bursts.push_back(b);
+    if (Cfg.enable_qpsk) begin
+      // Half a symbol slipped before block 0, so the block is found in the other alignment
+      b = default_burst("oqpsk half-symbol slip before block 0", 8, ModeOqpsk, Rate4800);
+      b.payload = 300;
+      b.skew_data = 200;
+      b.lost_block = 0;
+      b.want_rule = 1;
+      b.want_status = StatusLost;
+      b.want_symbols = 256;
+      b.unchecked_first = 199;
+      b.unchecked_last = 255;
+      b.start = 64'hE0_0000;
+      bursts.push_back(b);
+    end
   endtask
 
   // DRIVER
@@ -1385,6 +1554,7 @@ module tb_cbd_frame_sync;
         check(!got_finish.exists(live_burst[finish.ctx]), $sformatf(
               "second finish of context %0d", finish.ctx));
         got_finish[live_burst[finish.ctx]] = finish;
+        if (finish.slips != '0) seen_slips++;
       end
       // A retire is checked ahead of a lock in the same cycle, which therefore fails
       if (retire) begin
@@ -1416,7 +1586,6 @@ module tb_cbd_frame_sync;
         check(exp_inits.size() != 0 && exp_inits.pop_front() == int'(init_ctx), $sformatf(
               "init of context %0d", init_ctx));
       end
-      if (slip) seen_slips++;
     end
   end
 
@@ -1447,6 +1616,16 @@ module tb_cbd_frame_sync;
             "%s: %0d symbols, want %0d", b.name, h.symbols, b.want_symbols));
       check(int'(h.slips) == b.want_slips, $sformatf(
             "%s: %0d slips, want %0d", b.name, h.slips, b.want_slips));
+      if (b.lost_block >= 0) begin
+        check(failed_rule.exists(id) && failed_rule[id] == b.want_rule, $sformatf(
+              "%s: model ended the burst by pilot rule %0d, want %0d",
+              b.name,
+              failed_rule.exists(
+                  id
+              ) ? failed_rule[id] : 0,
+              b.want_rule
+              ));
+      end
       if (h.status != StatusNoUw && !(h.status == StatusOverrun && b.want_symbols == 0)) begin
         check(int'(h.rotation) == b.want_rotation, $sformatf(
               "%s: rotation %0d, want %0d", b.name, h.rotation, b.want_rotation));
