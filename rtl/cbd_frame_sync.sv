@@ -282,20 +282,17 @@ module cbd_frame_sync #(
 
   // TIMESTAMP AT LOCK
 
-  // The offsets from 256 S0 of both alignments are registered in the correlate step. They are
-  // added to 256 S0 in two halves, the low one in the rotate step and the high one with its carry
-  // in the rank step, so that the lock cycle only selects.
-  logic        [         31:0] tau_uw        [2];
-  logic        [TsOffsetW-1:0] tau_scaled    [2];  // in 1/256 sample
-  logic        [TsOffsetW-1:0] delay;
-  logic signed [TsOffsetW-1:0] ts_offset     [2];
-  logic signed [TsOffsetW-1:0] ts_offset_q   [2];
-  logic        [      TsW-1:0] ts_offset_wide[2];
-  logic        [     TsLowW:0] ts_low        [2];  // with its carry
-  logic        [     TsLowW:0] ts_low_q      [2];
-  logic        [      TsW-1:0] ts_sum        [2];
-  logic        [      TsW-1:0] ts_sum_q      [2];
-  logic        [      TsW-1:0] timestamp;
+  // Each alignment's timestamp is built in place over the steps. The correlate step loads the
+  // offset from 256 S0, the rotate step adds the low half with its carry kept in the top bit, and
+  // the rank step adds the high half, so the lock cycle only selects.
+  logic        [          31:0] tau_uw    [2];
+  logic        [ TsOffsetW-1:0] tau_scaled[2];  // in 1/256 sample
+  logic        [ TsOffsetW-1:0] delay;
+  logic signed [ TsOffsetW-1:0] ts_offset [2];
+  logic        [      TsLowW:0] ts_low    [2];  // with its carry
+  logic        [TsW-TsLowW-1:0] ts_high   [2];
+  logic        [         TsW:0] ts_q      [2];
+  logic        [       TsW-1:0] timestamp;
 
   assign tau_uw[0] = beat_q.tau - (oqpsk ? UwSpanOqpsk : UwSpan);
   assign tau_uw[1] = beat_q.tau - UwSpanSkewed;
@@ -306,36 +303,29 @@ module cbd_frame_sync #(
       tau_scaled[k] = (st_q.rate == cbd_pkg::Rate4800) ? TsOffsetW'(tau_uw[k] >> 6) :
           TsOffsetW'(tau_uw[k] >> 5);
       ts_offset[k] = tau_scaled[k] - delay;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < 2; k++) begin
-      ts_offset_wide[k] = TsW'(ts_offset_q[k]);
-      ts_low[k] = {1'b0, st_q.timestamp[TsLowW-1:0]} + {1'b0, ts_offset_wide[k][TsLowW-1:0]};
-      ts_sum[k] = {
-        st_q.timestamp[TsW-1:TsLowW] + ts_offset_wide[k][TsW-1:TsLowW] +
-            (TsW - TsLowW)'(ts_low_q[k][TsLowW]),
-        ts_low_q[k][TsLowW-1:0]
-      };
+      ts_low[k] = {1'b0, st_q.timestamp[TsLowW-1:0]} + {1'b0, ts_q[k][TsLowW-1:0]};
+      ts_high[k] = st_q.timestamp[TsW-1:TsLowW] + ts_q[k][TsW-1:TsLowW] +
+          (TsW - TsLowW)'(ts_q[k][TsW]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ts_low_q <= '{default: '0};
-      ts_sum_q <= '{default: '0};
+      ts_q <= '{default: '0};
     end else begin
-      if (state_q == StRotate) begin
-        ts_low_q <= ts_low;
-      end
-      if (state_q == StRank) begin
-        ts_sum_q <= ts_sum;
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (state_q == StCorrelate) begin
+          ts_q[k] <= (TsW + 1)'(ts_offset[k]);
+        end else if (state_q == StRotate) begin
+          ts_q[k] <= {ts_low[k][TsLowW], ts_q[k][TsW-1:TsLowW], ts_low[k][TsLowW-1:0]};
+        end else if (state_q == StRank) begin
+          ts_q[k] <= {1'b0, ts_high[k], ts_q[k][TsLowW-1:0]};
+        end
       end
     end
   end
 
-  assign timestamp = ts_sum_q[best_skewed];
+  assign timestamp = ts_q[best_skewed][TsW-1:0];
 
   // ES/N0
 
@@ -614,7 +604,6 @@ module cbd_frame_sync #(
       end_pending_q    <= 1'b0;
       init_pending_q   <= 1'b0;
       retire_pending_q <= 1'b0;
-      ts_offset_q      <= '{default: '0};
       dropped_q        <= '0;
       lock_q           <= 1'b0;
       retire_q         <= 1'b0;
@@ -644,9 +633,6 @@ module cbd_frame_sync #(
       end
       if (state_q == StSymbol) begin
         dropped_q <= st_q.window[UwLen-1][PairW-1:SoftW];
-      end
-      if (state_q == StCorrelate) begin
-        ts_offset_q <= ts_offset;
       end
     end
   end
