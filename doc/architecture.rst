@@ -34,7 +34,7 @@ Unit                   Job                                                      
 ``cbd_idle_ctrl``      clock gates and RAM enables of the idle pipeline                flops
 =====================  ==============================================================  =========================================
 
-``cbd_back`` is split into ``cbd_matched_filter``, ``cbd_timing`` and ``cbd_carrier``. Shared arithmetic sits in ``cbd_cordic``, ``cbd_divider`` and ``cbd_log2``.
+``cbd_back`` is split into ``cbd_matched_filter``, ``cbd_timing`` and ``cbd_carrier``, and the correlator of ``cbd_frame_sync`` is ``cbd_sync_correlator``. Shared arithmetic sits in ``cbd_cordic``, ``cbd_divider`` and ``cbd_log2``.
 
 Every unit takes ``cbd_pkg::cfg_t`` and the token, request and response structs of ``cbd_pkg`` as type parameters. The shipped builds differ only in ``enable_qpsk`` and ``enable_esn0``, chosen by the defines ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``.
 

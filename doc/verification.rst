@@ -51,7 +51,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - model self-checks: FFT against a float DFT, tones, noise only, 32 carriers on and between bins, a 33rd burst, release rule, strongest-sighting rule, scanner restart, registers
      - interpolation within 0.125 bin over a whole bin, coarse words within the estimator's range
    * - ``model-decode``, ``model-decode-oqpsk-timing``, ``model-decode-oqpsk-half-symbol``
-     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, slips, OQPSK at awkward timing
+     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, phase steps ending as LOST at the next pilot block (one inside the block), a UW found one beat early, OQPSK at awkward timing
      - status, symbols, header words, timestamp within a quarter symbol, frequency within 3 sigma of an estimator at twice the bound
    * - ``false-sync``
      - noise only through the whole model, 20,000 frames per rate
@@ -90,7 +90,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - back stage against a behavioural model and symbol for symbol against the C model, frequency estimate against the truth, OQPSK half-symbol lock, timing stress
      - every mode and rate, offsets and ramp, timing and rate offset, phase 0 to 360 degrees, OQPSK at 45 degrees, phase step
    * - ``test-frame-sync``
-     - UW at four rotations and two OQPSK alignments, NO_UW, slips, LOST, OK, Es/N0, retire before finish, one finish
+     - UW at four rotations and two OQPSK alignments, NO_UW, LOST by each pilot rule (a block one beat off either way, a half-symbol slip, a turned block between the thresholds), payload 257, a void job before the check, OK, Es/N0, retire before finish, one finish
      - every status
    * - ``test-record``
      - header and soft packing, tlast, back-pressure, completion order, two finishes
