@@ -250,17 +250,15 @@ module cbd_sync_correlator #(
 
   // RANK
 
-  candidate_t ranked        [   Ranked];
-  candidate_t round1        [ Ranked/2];
-  candidate_t round2        [ Ranked/4];
+  candidate_t ranked    [   Ranked];
+  candidate_t round1    [ Ranked/2];
+  candidate_t round2    [ Ranked/4];
   candidate_t winner;
-  level_t     off_grid      [  OffGrid];
-  level_t     off_round1    [OffGrid/2];
-  level_t     off_round2    [OffGrid/4];
-  level_t     off_round3    [        2];
-  level_t     off_grid_best;
+  level_t     off_grid  [  OffGrid];
+  level_t     off_round1[OffGrid/2];
+  level_t     off_round2[OffGrid/4];
   candidate_t winner_q;
-  level_t     off_grid_q;
+  level_t     off_grid_q[OffGrid/4];  // largest of each group of four
 
   always_comb begin
     for (int unsigned k = 0; k < Ranked; k++) begin
@@ -288,44 +286,56 @@ module cbd_sync_correlator #(
     for (int unsigned k = 0; k < OffGrid / 4; k++) begin
       off_round2[k] = larger(off_round1[2*k], off_round1[2*k+1]);
     end
-    off_round3[0] = larger(off_round2[0], off_round2[1]);
-    off_round3[1] = larger(off_round2[2], off_round2[3]);
-    off_grid_best = larger(larger(off_round3[0], off_round3[1]), off_round2[4]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       winner_q   <= '0;
-      off_grid_q <= '0;
+      off_grid_q <= '{default: '0};
     end else if (rank_i) begin
       winner_q   <= winner;
-      off_grid_q <= off_grid_best;
+      off_grid_q <= off_round2;
     end
   end
 
   // DECISIONS
 
+  logic signed [ CorrW-1:0] uw_thr;
+  logic signed [ CorrW-1:0] pilot_thr;
+  logic signed [ CorrW-1:0] loss_thr;
   logic signed [RatioW-1:0] corr_scaled;  // 16 c
   logic signed [RatioW-1:0] magnitude_scaled;  // 10 M
-  logic off_grid_fail;
-  logic loss_fail;
+  logic                     off_grid_fail;
+  logic                     loss_fail;
+  logic                     turned;
+
+  assign uw_thr = scaled_thr(uw_thr_i, qpsk_i);
+  assign pilot_thr = scaled_thr(pilot_thr_i, qpsk_i);
+  assign loss_thr = scaled_thr(loss_thr_i, qpsk_i);
 
   assign corr_scaled = RatioW'(winner_q.value) <<< 4;
   assign magnitude_scaled = RatioW'(magnitude_q) * RatioW'(UwRatio);
 
-  assign uw_found_o = winner_q.value >= scaled_thr(
-      uw_thr_i, qpsk_i
-  ) && corr_scaled >= magnitude_scaled;
+  assign uw_found_o = winner_q.value >= uw_thr && corr_scaled >= magnitude_scaled;
   assign uw_rotation_o = winner_q.index[1:0];
   assign uw_skewed_o = winner_q.index[2];
 
-  assign off_grid_fail = off_grid_q.valid && off_grid_q.value > winner_q.value &&
-      off_grid_q.value >= scaled_thr(
-      pilot_thr_i, qpsk_i
-  );
-  assign loss_fail = winner_q.value < scaled_thr(loss_thr_i, qpsk_i);
-  assign pilot_fail_o = off_grid_fail || loss_fail || winner_q.index[1:0] != 2'd0;
-  assign pilot_slip_o = !off_grid_fail && !loss_fail && winner_q.index[1:0] != 2'd0;
+  // c1 > c0 with c1 at the pilot threshold holds exactly when both hold for one of the group
+  // maxima, so the last rounds of the off-grid tree are left out to shorten the rank step
+  always_comb begin
+    off_grid_fail = 1'b0;
+    for (int unsigned k = 0; k < OffGrid / 4; k++) begin
+      if (off_grid_q[k].valid && off_grid_q[k].value > winner_q.value &&
+          off_grid_q[k].value >= pilot_thr) begin
+        off_grid_fail = 1'b1;
+      end
+    end
+  end
+
+  assign loss_fail = winner_q.value < loss_thr;
+  assign turned = winner_q.index[1:0] != 2'd0;
+  assign pilot_fail_o = off_grid_fail || loss_fail || turned;
+  assign pilot_slip_o = !off_grid_fail && !loss_fail && turned;
 
   // ASSERTIONS
 
