@@ -43,6 +43,8 @@ module cbd_esn0 #(
   localparam int unsigned SumW = 24;
   localparam int unsigned EnergyW = 38;
   localparam int unsigned LogInW = 44;
+  localparam int unsigned DenLowW = LogInW / 2;  // 32 E - Sa^2 is formed in two halves
+  localparam int unsigned DenHighW = LogInW - DenLowW;
   localparam int unsigned LogW = $clog2(LogInW) + 8;
   localparam int unsigned DiffW = LogW + 1;
   localparam logic signed [10:0] DbScale = 11'sd771;  // 1/16 dB per 1/256 octave, in Q12
@@ -58,8 +60,9 @@ module cbd_esn0 #(
   localparam logic [StepW-1:0] StepSquare = StepLastSum + 2;
   localparam logic [StepW-1:0] StepNum = StepLastSum + 4;
   localparam logic [StepW-1:0] StepLogNum = StepLastSum + 5;
-  localparam logic [StepW-1:0] StepLogDen = StepLastSum + 6;
-  localparam logic [StepW-1:0] StepResult = StepLastSum + 7;
+  localparam logic [StepW-1:0] StepDen = StepLastSum + 6;
+  localparam logic [StepW-1:0] StepLogDen = StepLastSum + 7;
+  localparam logic [StepW-1:0] StepResult = StepLastSum + 8;
 
   if (!Cfg.enable_esn0) begin : g_build_error
     $error("cbd_esn0: instantiated in a build without the estimator");
@@ -225,13 +228,23 @@ module cbd_esn0 #(
 
   logic        [ LogInW-1:0] log_in;
   logic        [   LogW-1:0] log_out;
-  logic signed [EnergyW+5:0] den_full;  // 32 E - Sa^2
-  logic signed [EnergyW+5:0] den_full_q;
+  logic signed [EnergyW+5:0] den_full_q;  // 32 E - Sa^2
   logic signed [  DiffW-1:0] log_diff;
   logic signed [    DbW-1:0] db_scaled;
   logic signed [    DbW-1:0] db_rounded;
 
   assign log_in = (step_q == StepLogNum) ? num_q : den_q;
+
+  // The low half of 32 E - Sa^2 is taken with Sa^2 in square_q, the high half a step later from
+  // num_q with the borrow, so no cycle holds the whole subtraction
+  logic [  LogInW-1:0] energy_scaled;  // 32 E
+  logic [   DenLowW:0] den_low;  // with its borrow
+  logic [DenHighW-1:0] den_high;
+  logic                borrow_q;
+
+  assign energy_scaled = {1'b0, energy_q, 5'b0};
+  assign den_low = {1'b0, energy_scaled[DenLowW-1:0]} - {1'b0, square_q[DenLowW-1:0]};
+  assign den_high = energy_scaled[LogInW-1:DenLowW] - num_q[LogInW-1:DenLowW] - DenHighW'(borrow_q);
 
   cbd_log2 #(
       .InW(LogInW)
@@ -240,7 +253,6 @@ module cbd_esn0 #(
       .log_o(log_out)
   );
 
-  assign den_full   = $signed({1'b0, energy_q, 5'b0}) - $signed(square_q);
   assign log_diff   = $signed({1'b0, log_num_q}) - $signed({1'b0, log_den_q});
   assign db_scaled  = DbW'(log_diff) * DbW'(DbScale);
   assign db_rounded = (db_scaled + DbW'(2 ** (DbShift - 1))) >>> DbShift;
@@ -285,6 +297,7 @@ module cbd_esn0 #(
       add_i_q     <= 1'b0;
       add_q_q     <= 1'b0;
       den_full_q  <= '0;
+      borrow_q    <= 1'b0;
     end else begin
       done_q      <= 1'b0;
       proj_q      <= signed_proj;
@@ -332,12 +345,16 @@ module cbd_esn0 #(
 
         // Result
         if (step_q == StepNum) begin
-          num_q      <= square_q;
-          den_full_q <= den_full;
+          num_q                   <= square_q;
+          den_full_q[DenLowW-1:0] <= den_low[DenLowW-1:0];
+          borrow_q                <= den_low[DenLowW];
         end
         if (step_q == StepLogNum) begin
-          log_num_q <= log_out;
-          den_q     <= (den_full_q > 0) ? den_full_q : LogInW'(1);
+          log_num_q                    <= log_out;
+          den_full_q[LogInW-1:DenLowW] <= den_high;
+        end
+        if (step_q == StepDen) begin
+          den_q <= (den_full_q > 0) ? den_full_q : LogInW'(1);
         end
         if (step_q == StepLogDen) begin
           log_den_q <= log_out;
