@@ -16,6 +16,7 @@
 #define BEAT_RING 64
 #define PILOT_LENGTH 16
 #define PILOT_SPACING 256
+#define UW_RATIO 10 /* sixteenths of the window magnitude */
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
@@ -110,8 +111,7 @@ struct cbd_demod {
   int slips;
   int data_count;
   int pilot_count;
-  int pilot_i[PILOT_LENGTH];
-  int pilot_q[PILOT_LENGTH];
+  int pilot_wait;
   long long timestamp;
   int fraction;
   int esn0;
@@ -402,24 +402,35 @@ static void uw_lock(cbd_demod *d, uint32_t tau, long long index, int correlation
   record->field[CBD_OBS_ALIGNMENT] = d->alignment;
 }
 
+/* Magnitude of a soft value, the same for s and ~s */
+static int soft_magnitude(int s) {
+  return s >= 0 ? s : -1 - s;
+}
+
+static int pattern_corr(const cbd_demod *d, int alignment, long long first, int r, int length) {
+  int c = 0;
+  for (int i = 0; i < length; i++) {
+    int si, sq, di, dq, ri, rq;
+    beat_pair(d, alignment, first + i, &si, &sq, &di, &dq);
+    rotate(r, si, sq, &ri, &rq);
+    c += (length == UW_LENGTH ? uw_sign(d, i) : pilot_sign(d, i)) * projection(d, ri, rq);
+  }
+  return c;
+}
+
 static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
   int alignments = d->mode == MODE_OQPSK ? 2 : 1;
   int best_alignment = 0;
   int best = 0;
   int best_c = 0;
+  int magnitude = 0;
 
   if (d->seen < UW_LENGTH) return;
 
   /* ties go to the lower alignment, then the lower rotation */
   for (int alignment = 0; alignment < alignments; alignment++) {
     for (int r = 0; r < 4; r++) {
-      int c = 0;
-      for (int i = 0; i < UW_LENGTH; i++) {
-        int si, sq, di, dq, ri, rq;
-        beat_pair(d, alignment, d->seen - UW_LENGTH + i, &si, &sq, &di, &dq);
-        rotate(r, si, sq, &ri, &rq);
-        c += uw_sign(d, i) * projection(d, ri, rq);
-      }
+      int c = pattern_corr(d, alignment, d->seen - UW_LENGTH, r, UW_LENGTH);
       if ((alignment == 0 && r == 0) || c > best_c) {
         best_alignment = alignment;
         best = r;
@@ -427,41 +438,92 @@ static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
       }
     }
   }
-  if (best_c >= scaled(d, d->cfg.uw_thr)) {
+  for (int i = 0; i < UW_LENGTH; i++) {
+    int slot = (int)((d->seen - UW_LENGTH + i) % BEAT_RING);
+    magnitude += soft_magnitude(d->beat_a[slot]) + soft_magnitude(d->beat_b[slot]);
+  }
+
+  /* The ratio test makes the lock independent of the gain G, so a preamble sidelobe cannot pass it with an
+     amplitude estimate that came out high. */
+  if (best_c >= scaled(d, d->cfg.uw_thr) && 16 * best_c >= UW_RATIO * magnitude) {
     d->alignment = best_alignment;
     d->rotation = best;
     uw_lock(d, tau, index, best_c);
   }
 }
 
-static void pilot_check(cbd_demod *d) {
+static unsigned char record_byte(const cbd_demod *d, long long m) {
+  int si, sq, ui, uq;
+  beat_pair(d, d->alignment, m, &si, &sq, &ui, &uq);
+  rotate_soft(d->rotation, si, sq, &ui, &uq);
+  return (unsigned char)(((uq & 0xF) << 4) | (ui & 0xF));
+}
+
+static void write_data(cbd_demod *d, long long m) {
+  d->record[d->data_count++] = record_byte(d, m);
+  if (d->data_count >= d->cfg.payload_len || d->data_count >= MAX_PAYLOAD) {
+    finish(d, STATUS_OK);
+  } else if (d->data_count % PILOT_SPACING == 0) {
+    d->pilot_count = PILOT_LENGTH;
+  }
+}
+
+/* Pilot block of beats first to first + 15, checked on the symbol beat after it. Returns 0 when it passes. */
+static int pilot_failed(cbd_demod *d, long long first) {
+  int alignments = d->mode == MODE_OQPSK ? 2 : 1;
   int best = 0;
   int best_c = 0;
+  int off_c = 0;
+  int off_valid = 0;
+
   for (int r = 0; r < 4; r++) {
-    int c = 0;
-    for (int i = 0; i < PILOT_LENGTH; i++) {
-      int ri;
-      int rq;
-      rotate(r, d->pilot_i[i], d->pilot_q[i], &ri, &rq);
-      c += pilot_sign(d, i) * projection(d, ri, rq);
-    }
+    int c = pattern_corr(d, d->alignment, first, (d->rotation + r) & 3, PILOT_LENGTH);
     if (r == 0 || c > best_c) {
       best = r;
       best_c = c;
     }
   }
-  if (best_c < scaled(d, d->cfg.loss_thr)) {
-    finish(d, STATUS_LOST);
-  } else if (best != 0 && best_c >= scaled(d, d->cfg.pilot_thr)) {
-    d->rotation = (d->rotation + best) & 3;
-    d->slips++;
+
+  /* one beat either side, and for OQPSK the other alignment too */
+  for (int a = 0; a < alignments; a++) {
+    for (int o = -1; o <= 1; o++) {
+      if (a == 0 && o == 0) continue;
+      for (int r = 0; r < 4; r++) {
+        int c = pattern_corr(d, d->alignment ^ a, first + o, (d->rotation + r) & 3, PILOT_LENGTH);
+        if (!off_valid || c > off_c) off_c = c;
+        off_valid = 1;
+      }
+    }
   }
+
+  if (off_c > best_c && off_c >= scaled(d, d->cfg.pilot_thr)) return 1;
+  if (best_c < scaled(d, d->cfg.loss_thr)) return 1;
+  if (best != 0) {
+    d->slips = 1;
+    return 1;
+  }
+  return 0;
+}
+
+/* The check comes first on its trigger beat, and a failed block ends the burst before that symbol is written */
+static void data_beat(cbd_demod *d, long long m) {
+  if (d->pilot_wait) {
+    d->pilot_wait = 0;
+    if (pilot_failed(d, m - PILOT_LENGTH)) {
+      finish(d, STATUS_LOST);
+      return;
+    }
+  }
+  if (d->pilot_count > 0) {
+    if (--d->pilot_count == 0) d->pilot_wait = 1;
+    return;
+  }
+  write_data(d, m);
 }
 
 /* BPSK takes only di for its soft values, the UW and the pilots. Its dq enters the Es/N0 estimate alone. */
 static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t tau) {
   int slot = (int)(d->seen % BEAT_RING);
-  int si, sq, ui, uq;
 
   if (d->finished) return;
   if (!d->locked && index >= d->cfg.uw_limit) {
@@ -478,22 +540,7 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
     uw_search(d, index, tau);
     return;
   }
-
-  beat_pair(d, d->alignment, d->seen - 1, &si, &sq, &ui, &uq);
-  if (d->pilot_count > 0) {
-    int position = PILOT_LENGTH - d->pilot_count;
-    rotate(d->rotation, si, sq, &d->pilot_i[position], &d->pilot_q[position]);
-    if (--d->pilot_count == 0) pilot_check(d);
-    return;
-  }
-
-  rotate_soft(d->rotation, si, sq, &ui, &uq);
-  d->record[d->data_count++] = (unsigned char)(((uq & 0xF) << 4) | (ui & 0xF));
-  if (d->data_count >= d->cfg.payload_len || d->data_count >= MAX_PAYLOAD) {
-    finish(d, STATUS_OK);
-  } else if (d->data_count % PILOT_SPACING == 0) {
-    d->pilot_count = PILOT_LENGTH;
-  }
+  data_beat(d, d->seen - 1);
 }
 
 /* BACK */
@@ -763,12 +810,11 @@ int cbd_demod_slips(const cbd_demod *d) {
 
 void cbd_demod_header(const cbd_demod *d, unsigned words[8]) {
   uint64_t timestamp = d->locked ? (uint64_t)d->timestamp : 0;
-  int slips = d->slips > 255 ? 255 : d->slips;
 
   words[0] = 0xCBu << 24 | (unsigned)d->status << 20 | (unsigned)d->mode << 18 |
              (unsigned)(d->cfg.rate & 1) << 17 | (unsigned)(d->cfg.segment & 3) << 15 |
              (unsigned)(d->ctx & 31) << 8 | 8u;
-  words[1] = (unsigned)d->data_count | (unsigned)slips << 16 | (unsigned)(d->locked ? d->lock_rotation : 0) << 24;
+  words[1] = (unsigned)d->data_count | (unsigned)d->slips << 16 | (unsigned)(d->locked ? d->lock_rotation : 0) << 24;
   words[2] = (unsigned)(timestamp & 0xFFFFFFFFu);
   words[3] = (unsigned)(timestamp >> 32);
   words[4] = d->locked ? (unsigned)d->fraction : 0;
