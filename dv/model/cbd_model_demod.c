@@ -26,6 +26,7 @@
 #define OBS_CAPACITY 32
 #define GAIN_NUMERATOR 3536390726LL
 #define GAIN_MAX ((1LL << 24) - 1)
+#define OQPSK_TRANSITION 1830 /* mean of a rail half a symbol from its own strobe, times its decision */
 
 enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
 enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
@@ -548,7 +549,7 @@ static void back_step(cbd_demod *d) {
   long long symbol = d->plan->loop_start + k;
   int di, dq, mdi, mdq, ui, uq;
   int64_t et = 0;
-  int64_t ec;
+  int64_t ec = 0;
 
   /* interpolation and normalization */
   int64_t on_i = sat(rnd(farrow(d, n, mu, 0) * d->gain, 16), 16);
@@ -575,7 +576,13 @@ static void back_step(cbd_demod *d) {
   default:
     uq = hard(mdq); /* uQ(k - 1) */
     if (k > 1) et = (int64_t)mdi * ((d->ui_prev - ui) / 2) + (int64_t)d->dq_prev * ((d->uq_prev - uq) / 2);
-    ec = asr(((int64_t)dq * ui - (int64_t)mdi * uq) * 181, 8);
+    /* The expected value of the other rail in transition is taken off before each product, because it
+       carries no phase and would otherwise dominate the error at lock. */
+    if (k > 0) {
+      int64_t on_term = ((int64_t)d->dq_prev - OQPSK_TRANSITION * (d->uq_prev + uq)) * d->ui_prev;
+      int64_t mid_term = ((int64_t)mdi - OQPSK_TRANSITION * (d->ui_prev + ui)) * uq;
+      ec = asr((on_term - mid_term) * 181, 8);
+    }
     break;
   }
   et = sat(et, 16);
@@ -599,9 +606,10 @@ static void back_step(cbd_demod *d) {
   int64_t kit = d->cfg.tim_ki & 0xFFFF;
   d->nu = (int32_t)sat((int64_t)d->nu + ec * ki, 32);
   d->theta += (uint32_t)d->nu + (uint32_t)((uint64_t)(ec * kp) << 4);
-  /* in tracking the timing rate is held to about +-970 ppm */
-  d->iota = (int32_t)sat((int64_t)d->iota + asr(et * kit, 12), d->tracking ? 9 : 24);
-  d->tau += (4u << 16) + (uint32_t)asr(et * kpt, 8) + (uint32_t)d->iota;
+  /* The timing integrator is held at zero until the UW is found. A pull-in from half a symbol off charged it to
+     several percent of a symbol per step, and the timing then slid a whole symbol within the UW. */
+  if (d->tracking) d->iota = (int32_t)sat((int64_t)d->iota + asr(et * kit, 16), 24);
+  d->tau += (4u << 16) + (uint32_t)asr(et * kpt, d->tracking ? 10 : 8) + (uint32_t)d->iota;
   d->step++;
   d->job_steps++;
 }
