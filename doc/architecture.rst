@@ -337,7 +337,9 @@ With the carrier gains (Kp, Ki) of the acquisition set before UW lock and of the
 
 s is 0 in acquisition and 1 in tracking. The switch to the tracking gains applies from the first step of the job after the one in which frame sync found the UW, the same job-boundary rule as the frequency correction. iota is not updated in acquisition, so it is 0 at the switch and the timing loop acquires as a first-order loop.
 
-The loops start on the carrier symbols, which carry no timing information, so the timing loop meets the alternating preamble with the timing error of the start sample, up to half a symbol. With the integrator running in acquisition, that pull-in charged it to up to 3% of a symbol per step (8,000 in iota), which had not decayed by the end of the UW. The timing then slid a whole symbol within the UW, and the burst ended as LOST at the first pilot block with half of its bits wrong, or slid after lock and ended as LOST at a later pilot block. The symbol clock of a burst is off by no more than the carrier Doppler (tens of ppm, about 10 in iota), which a first-order loop follows with a negligible lag. The old rule, iota held to 9 bits in tracking, only cut the charge back to +-970 ppm at lock, and the wide loop then kept iota at that limit for much of a burst.
+The loops start on the carrier symbols, which carry no timing information, so the timing loop meets the alternating preamble with the timing error of the start sample, up to half a symbol. With the integrator running in acquisition, that pull-in charged it to up to 3% of a symbol per step (8,000 in iota), which had not decayed by the end of the UW. The timing then slid a whole symbol within the UW, and the burst ended as LOST at the first pilot block with half of its bits wrong, or slid after lock and ended as LOST at a later pilot block. The old rule, iota held to 9 bits in tracking, only cut the charge back to +-970 ppm at lock, and the wide loop then kept iota at that limit for much of a burst.
+
+The loops are worked to a symbol clock offset of up to +-100 ppm, which moves the timing by 26 units of tau per step. At the BPSK data gain the first-order loop of the acquisition follows it with a lag of at most 0.0056 MF samples, and the tracking loop with at most 0.0224 until iota has taken the drift up. ``model-decode`` runs a BPSK burst of 2,048 data symbols at +100 ppm and one at -100 ppm, and requires the mean timing error of their data symbols from 300 on to differ by less than 0.01 MF samples.
 
 Symbols out
 ~~~~~~~~~~~

@@ -19,6 +19,9 @@
 /* Noise rms of the curve runs and of the high-SNR decode runs, LSB */
 #define CURVE_SIGMA 256.0
 #define DECODE_SIGMA 128.0
+#define LAG_FIRST 300
+#define CLOCK_LAG_LIMIT 0.01 /* MF samples */
+#define CLOCK_PAYLOAD 2048
 
 enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
 static const char *const MODE_NAME[] = {"bpsk", "qpsk", "oqpsk"};
@@ -59,6 +62,7 @@ typedef struct burst_spec {
   int uw_limit;
   double coarse_error; /* error of the coarse word, Hz; NAN to take the word and start from the scanner */
   double timing_error; /* symbol timing against the loop start, symbols, with a fixed coarse error; NAN for random */
+  double rate_ppm;     /* symbol clock offset */
 } burst_spec;
 
 typedef struct burst_result {
@@ -87,6 +91,8 @@ typedef struct burst_result {
   double phase_sum;
   double phase_sumsq;
   long phase_count;
+  double lag;       /* mean timing error of the BPSK data symbols from 300 on, MF samples */
+  int lag_count;
 } burst_result;
 
 typedef struct symbol_obs {
@@ -164,8 +170,8 @@ typedef struct burst_wave {
 static int open_channel(const burst_spec *spec, const burst_wave *wave) {
   int h = cbd_chan_new(spec->name, spec->sigma);
   int stop = spec->stop_data < 0 ? -1 : 192 + spec->stop_data + 16 * (spec->stop_data / 256);
-  if (h < 0 || cbd_chan_add_burst(h, spec->mode, spec->baud, wave->start, wave->frac, 0.0, wave->f0, wave->ramp,
-                                  wave->phase_deg, spec->ebn0, spec->payload, 0, 0, stop) != 0) {
+  if (h < 0 || cbd_chan_add_burst(h, spec->mode, spec->baud, wave->start, wave->frac, spec->rate_ppm, wave->f0,
+                                  wave->ramp, wave->phase_deg, spec->ebn0, spec->payload, 0, 0, stop) != 0) {
     fprintf(stderr, "cbd_curves: no channel or burst for %s\n", spec->name);
     exit(2);
   }
@@ -377,6 +383,19 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
     out->hard_valid = hard_ok;
   }
 
+  /* timing error late in the burst, after the tracking loop has settled */
+  if (spec->mode == MODE_BPSK && out->locked && out->status == 0) {
+    for (int data = LAG_FIRST; data < out->symbols; data++) {
+      int index = lock_index + 1 + data + 16 * (data / 256);
+      if (index >= MAX_SYMBOLS || !symbols_seen[index].valid) continue;
+      double x = (double)s0 + mf_step * (symbols_seen[index].tau / 65536.0) - mf_delay;
+      double centre = cbd_chan_burst_sym_pos(h, 0, cbd_chan_burst_data_sym(h, 0, data));
+      out->lag += (x - centre) / mf_step;
+      out->lag_count++;
+    }
+    if (out->lag_count > 0) out->lag /= out->lag_count;
+  }
+
   /* phase error of the tracking loop against the channel's carrier */
   if (spec->phase_settle > 0 && out->locked && out->status == 0) {
     double symmetry = spec->mode == MODE_BPSK ? 2.0 : 4.0;
@@ -555,8 +574,8 @@ static void expect(int condition, const char *name, const char *what) {
 }
 
 /* Data symbols below good_until and from good_from on must decode exactly */
-static void decode_case(const burst_spec *spec, int want_status, int want_symbols, int want_slips, int good_until,
-                        int good_from) {
+static double decode_case(const burst_spec *spec, int want_status, int want_symbols, int want_slips, int good_until,
+                          int good_from) {
   static burst_result result;
   int failures = decode_failures;
   int bad = 0;
@@ -596,6 +615,7 @@ static void decode_case(const burst_spec *spec, int want_status, int want_symbol
          "freq_error=%.2f esn0=%.2f esn0_true=%.2f result=%s\n",
          spec->name, result.status, result.symbols, result.slips, bad, result.bit_errors_exact, result.ts_error,
          result.freq_word_error, result.esn0_db, result.esn0_true, decode_failures == failures ? "PASS" : "FAIL");
+  return result.lag;
 }
 
 static burst_spec decode_spec(const char *name, int mode, int baud) {
@@ -664,6 +684,21 @@ static int run_decode(void) {
   oqpsk_turn.step_data = 60;
   oqpsk_turn.step_deg = 180.0;
   decode_case(&oqpsk_turn, 0, 700, 1, 58, 256);
+
+  /* Symbol clock off by the tolerance of the loops. Once the timing integrator has taken up the drift, the
+     timing error late in the burst no longer depends on the sign of the offset. */
+  burst_spec clock_fast = decode_spec("decode-bpsk-4800-clock-plus-100ppm", MODE_BPSK, 4800);
+  clock_fast.rate_ppm = 100.0;
+  burst_spec clock_slow = decode_spec("decode-bpsk-4800-clock-minus-100ppm", MODE_BPSK, 4800);
+  clock_slow.rate_ppm = -100.0;
+  clock_slow.timing_error = clock_fast.timing_error;
+  clock_fast.payload = clock_slow.payload = CLOCK_PAYLOAD;
+  double lag_fast = decode_case(&clock_fast, 0, CLOCK_PAYLOAD, 0, CLOCK_PAYLOAD, CLOCK_PAYLOAD);
+  double lag_slow = decode_case(&clock_slow, 0, CLOCK_PAYLOAD, 0, CLOCK_PAYLOAD, CLOCK_PAYLOAD);
+  printf("decode clock lag_plus=%.4f lag_minus=%.4f difference=%.4f limit=%.4f\n", lag_fast, lag_slow,
+         lag_fast - lag_slow, CLOCK_LAG_LIMIT);
+  expect(fabs(lag_fast - lag_slow) < CLOCK_LAG_LIMIT, "decode-bpsk-4800-clock",
+         "timing error independent of the clock offset");
   return decode_failures;
 }
 
