@@ -332,10 +332,12 @@ With the carrier gains (Kp, Ki) of the acquisition set before UW lock and of the
 
    nu    = sat(nu + ec * Ki, 32)
    theta = theta + nu + ((ec * Kp) << 4)                   mod 2^32
-   iota  = sat(iota + ((et * Kit) >>> 16), 24)                       tracking only
+   iota  = sat(iota + rnd(et * Kit, 16), 24)                          tracking only
    tau   = tau + 4 * 2^16 + ((et * Kpt) >>> (8 + 2 s)) + iota      mod 2^32
 
 s is 0 in acquisition and 1 in tracking. The switch to the tracking gains applies from the first step of the job after the one in which frame sync found the UW, the same job-boundary rule as the frequency correction. iota is not updated in acquisition, so it is 0 at the switch and the timing loop acquires as a first-order loop.
+
+The integrator step is rounded. With a plain shift the step is half a unit low on average and its dead band lies on one side of zero, so the integrator settles only where the detector output averages about +33. The mean timing error of the two clock-offset bursts of ``model-decode`` moved by 0.012 MF samples with the rounding.
 
 The loops start on the carrier symbols, which carry no timing information, so the timing loop meets the alternating preamble with the timing error of the start sample, up to half a symbol. With the integrator running in acquisition, that pull-in charged it to up to 3% of a symbol per step (8,000 in iota), which had not decayed by the end of the UW. The timing then slid a whole symbol within the UW, and the burst ended as LOST at the first pilot block with half of its bits wrong, or slid after lock and ended as LOST at a later pilot block. The old rule, iota held to 9 bits in tracking, only cut the charge back to +-970 ppm at lock, and the wide loop then kept iota at that limit for much of a burst.
 

@@ -608,7 +608,7 @@ static void back_step(cbd_demod *d) {
   d->theta += (uint32_t)d->nu + (uint32_t)((uint64_t)(ec * kp) << 4);
   /* The timing integrator is held at zero until the UW is found. A pull-in from half a symbol off charged it to
      several percent of a symbol per step, and the timing then slid a whole symbol within the UW. */
-  if (d->tracking) d->iota = (int32_t)sat((int64_t)d->iota + asr(et * kit, 16), 24);
+  if (d->tracking) d->iota = (int32_t)sat((int64_t)d->iota + rnd(et * kit, 16), 24);
   d->tau += (4u << 16) + (uint32_t)asr(et * kpt, d->tracking ? 10 : 8) + (uint32_t)d->iota;
   d->step++;
   d->job_steps++;
