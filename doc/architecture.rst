@@ -315,11 +315,11 @@ Carrier phase detector
 
 - BPSK: ``ec = dq * uI(k)``.
 - QPSK: ``ec = (dq * uI(k) - di * uQ(k)) * 181 >>> 8``.
-- OQPSK: ``ec = ((dq(k-1) - c * (uQ(k-2) + uQ(k-1))) * uI(k-1) - (mdi - c * (uI(k-1) + uI(k))) * uQ(k-1)) * 181 >>> 8`` with c = 1830, and ``ec = 0`` in step 0.
+- OQPSK: ``ec = ((dq(k-1) - c_trans * (uQ(k-2) + uQ(k-1))) * uI(k-1) - (mdi - c_trans * (uI(k-1) + uI(k))) * uQ(k-1)) * 181 >>> 8`` with c_trans = 1830, and ``ec = 0`` in step 0.
 
 ec is saturated to 16 bits. The factor 181/256 gives all three modes a detector gain of 4096 per radian.
 
-In OQPSK each product takes the quadrature of one rail at the strobe of the other rail, where that other rail is in transition. dq(k-1) is the Q rail at the I strobe of symbol k - 1, between uQ(k-2) and uQ(k-1), and mdi is the I rail at the Q strobe of symbol k - 1, between uI(k-1) and uI(k). A rail in transition carries no phase, but its value is as large as the phase term and made the detector self-noise limited (1.53 times the linear-loop figure at 2,400 baud in ``curves``). We therefore take off its expected value from the two decisions around it before the product. c is the mean of a rail half a symbol from its own strobe, taken with the sign of the symbol before it, at the nominal rail amplitude 2896 (0.632 of it for the transmit filter, decimator and matched filter, measured on the model). What is left comes from the symbols 1.5 symbols away and is small. On the carrier and the alternating preamble the two terms leave the same offset, which cancels or alternates from step to step, so the gain there is 4096 per radian as well. dq(k-1) and uQ(k-2) are kept from the step before, as for the timing detector. ``c * (u + u')`` is 0 or +-3660, so no multiplier is needed for it, and the products with a decision are sign changes.
+In OQPSK each product takes the quadrature of one rail at the strobe of the other rail, where that other rail is in transition. dq(k-1) is the Q rail at the I strobe of symbol k - 1, between uQ(k-2) and uQ(k-1), and mdi is the I rail at the Q strobe of symbol k - 1, between uI(k-1) and uI(k). A rail in transition carries no phase, but its value is as large as the phase term and made the detector self-noise limited (1.53 times the linear-loop figure at 2,400 baud in ``curves``). We therefore take off its expected value from the two decisions around it before the product. c_trans is the mean of a rail half a symbol from its own strobe, taken with the sign of the symbol before it, at the nominal rail amplitude 2896 (0.632 of it for the transmit filter, decimator and matched filter, measured on the model). What is left comes from the symbols 1.5 symbols away and is small. On the carrier and the alternating preamble the two terms leave the same offset, which cancels or alternates from step to step, so the gain there is 4096 per radian as well. dq(k-1) and uQ(k-2) are kept from the step before, as for the timing detector. ``c_trans * (u + u')`` is 0 or +-3660, so no multiplier is needed for it, and the products with a decision are sign changes.
 
 We kept the detector on the strobe of the other rail. Taking each rail only at its own strobe (``mdq(k) * uI(k-1) - di(k-1) * uQ(k-1)``) removes the self-noise too, but its phase gain comes only from the rail in transition, 0.632 of the full gain. Scaled back to 4096 per radian, it doubled the phase variance (3.07 times the linear-loop figure at 2,400 baud, measured on a trial model with the phase-variance run of ``curves``).
 
@@ -351,14 +351,14 @@ Step k gives symbol L0 + k as ``(di, dq)`` for BPSK and QPSK. For BPSK frame syn
 Loop gains
 ~~~~~~~~~~
 
-The carrier loop is a second-order PI loop, and so is the timing loop in tracking. We size them with the loop-design equations of "New Architecture of π/3-BPSK Demodulator for Transionospheric Links" (IRJET vol. 10 no. 12, 2023), section 2.2. With damping zeta = 0.707 and ``theta = Bn T / (zeta + 1 / (4 zeta))``, the loop constants are ``Kp K = 4 zeta theta / (1 + 2 zeta theta + theta^2)`` and ``Ki K = 4 theta^2 / (1 + 2 zeta theta + theta^2)``, where K is the detector gain and Bn the one-sided noise bandwidth. The natural frequency is ``omega_n T = 2 theta``. The steady-state phase error variance of the linear loop is ``Bn T / (Es/N0)``, the figure the phase-variance run compares against.
+The carrier loop is a second-order PI loop, and so is the timing loop in tracking. We size them with the loop-design equations of "New Architecture of π/3-BPSK Demodulator for Transionospheric Links" (IRJET vol. 10 no. 12, 2023), section 2.2. With damping zeta = 0.707 and the design parameter ``theta_d = Bn T / (zeta + 1 / (4 zeta))``, the loop constants are ``Kp K = 4 zeta theta_d / (1 + 2 zeta theta_d + theta_d^2)`` and ``Ki K = 4 theta_d^2 / (1 + 2 zeta theta_d + theta_d^2)``, where K is the detector gain and Bn the one-sided noise bandwidth. The natural frequency is ``omega_n T = 2 theta_d``. The steady-state phase error variance of the linear loop is ``Bn T / (Es/N0)``, the figure the phase-variance run compares against.
 
 - The carrier detector gain is 4096 per radian and one phase unit is 2^-32 turn, so the register values are ``Kp_reg = Kp * 2^32 / (2 pi 4096 16)`` and ``Ki_reg = Ki * 2^32 / (2 pi 4096)``.
 - Acquisition uses ``Bn T = 0.03`` at both rates. The frequency error left by the data-aided estimate is about 7 Hz rms at 4,800 baud and Eb/N0 of 6 dB (within 2 times of the bound), and the loop pulls in 3 standard deviations, ``2 pi 22 Hz T = 0.029`` rad per symbol, below ``2 zeta omega_n T = 0.080``.
 - Tracking uses ``Bn T = 0.01`` at 4,800 baud and 0.02 at 2,400, so omega_n is 90.5 rad/s at both rates and a 100 Hz/s ramp leaves a steady phase error of ``2 pi 100 / omega_n^2 = 0.077`` rad (4.4 degrees).
 - The timing registers are sized for ``Bn T = 0.06`` with the detector gain of the alternating preamble, about 3217 per sample of timing error, so ``Kpt = Kp * 2^24 / 3217`` and ``Kit = Ki * 2^28 / 3217``. On random data the gain is about half, and so is the bandwidth. A narrower loop (0.02) in acquisition stayed too long near the detector's unstable point half a symbol off and ended OQPSK bursts and some BPSK bursts as LOST (``curves-quick``), because the preamble gives it only 32 symbols.
 - In acquisition only Kpt acts, a first-order loop with ``Kp K = 0.148`` and ``Bn T = Kp K / (2 (2 - Kp K)) = 0.040``.
-- In tracking the timing loop takes Kpt / 4 and Kit / 16 through the shifts of the loop update. That gives ``Kp K = 0.0369`` and ``Ki K = 0.00074``, so theta is 0.0142, zeta 0.66 and ``Bn T`` 0.015 at the preamble gain, about 0.008 on random data. The acquisition bandwidth kept after lock let the timing jitter and its integrator wander by up to 0.5% of a symbol per step, and with the integrator unclamped it slipped whole symbols at Eb/N0 of 5 to 6 dB (BER runs of ``curves`` on a trial model).
+- In tracking the timing loop takes Kpt / 4 and Kit / 16 through the shifts of the loop update. That gives ``Kp K = 0.0369`` and ``Ki K = 0.00074``, so theta_d is 0.0142, zeta 0.66 and ``Bn T`` 0.015 at the preamble gain, about 0.008 on random data. The acquisition bandwidth kept after lock let the timing jitter and its integrator wander by up to 0.5% of a symbol per step, and with the integrator unclamped it slipped whole symbols at Eb/N0 of 5 to 6 dB (BER runs of ``curves`` on a trial model).
 
 =================  ========  ========  =================
 Loop               Bn T      Kp reg    Ki reg
