@@ -30,6 +30,10 @@ module cbd_carrier #(
     input logic step_start_i,
     input iq_t on_i,
     input iq_t mid_i,
+    input logic ec_zero_i,  // first OQPSK step
+    input logic ui_prev_neg_i,
+    input logic uq_prev_neg_i,  // uQ(k-2) for OQPSK
+    input logic signed [MfW-1:0] dq_prev_i,
     output logic step_done_o,
     output iq_t d_o,  // derotated on-time value
     output iq_t md_o,  // derotated midpoint value
@@ -85,6 +89,7 @@ module cbd_carrier #(
   localparam int unsigned LagW = $clog2(Lags);
   localparam logic [31:0] GainNumerator = 32'd3536390726;
   localparam int unsigned ScaleK = 7710;  // 4,800 baud, half of it at 2,400
+  localparam int unsigned OqpskTransition = 1830;  // c_trans
 
   // HELPERS
 
@@ -170,21 +175,37 @@ module cbd_carrier #(
   assign rot_real  = sat16((rot_sum + (MulPW'(1) <<< 14)) >>> 15);
   assign rot_imag  = sat16((rot_diff + (MulPW'(1) <<< 14)) >>> 15);
 
+  // c_trans * (u + u') of two decisions
+  function automatic logic signed [MfW+1:0] transition_mean(logic first_neg, logic second_neg);
+    if (first_neg != second_neg) begin
+      return '0;
+    end
+    return first_neg ? -(MfW + 2)'(2 * OqpskTransition) : (MfW + 2)'(2 * OqpskTransition);
+  endfunction
+
   // Phase detector
   logic                    ui_neg;
   logic                    uq_neg;
+  logic signed [  MfW+1:0] on_rail;
+  logic signed [  MfW+1:0] mid_rail;
   logic signed [  MfW+1:0] on_q_term;
   logic signed [  MfW+1:0] cross_term;
   logic signed [  MfW+1:0] error_sum;
   logic signed [MulPW-1:0] ec_wide;
 
-  assign ui_neg = d_q.i[MfW-1];
-  assign uq_neg = offset_q ? md_q.q[MfW-1] : d_q.q[MfW-1];
-  assign on_q_term = ui_neg ? -(MfW + 2)'(d_q.q) : (MfW + 2)'(d_q.q);
+  assign ui_neg   = d_q.i[MfW-1];
+  assign uq_neg   = offset_q ? md_q.q[MfW-1] : d_q.q[MfW-1];
+
+  // OQPSK takes each rail at the other rail's strobe, less the mean of the rail in transition
+  assign on_rail  = (MfW + 2)'(dq_prev_i) - transition_mean(uq_prev_neg_i, uq_neg);
+  assign mid_rail = (MfW + 2)'(md_q.i) - transition_mean(ui_prev_neg_i, ui_neg);
+
   always_comb begin
     if (offset_q) begin
-      cross_term = uq_neg ? -(MfW + 2)'(md_q.i) : (MfW + 2)'(md_q.i);
+      on_q_term  = ui_prev_neg_i ? -on_rail : on_rail;
+      cross_term = uq_neg ? -mid_rail : mid_rail;
     end else begin
+      on_q_term  = ui_neg ? -(MfW + 2)'(d_q.q) : (MfW + 2)'(d_q.q);
       cross_term = uq_neg ? -(MfW + 2)'(d_q.i) : (MfW + 2)'(d_q.i);
     end
     error_sum = on_q_term - cross_term;
@@ -256,7 +277,7 @@ module cbd_carrier #(
         StepDecide: begin
           ui_neg_q     <= ui_neg;
           uq_neg_q     <= uq_neg;
-          ec_q         <= sat16(ec_wide);
+          ec_q         <= (offset_q && ec_zero_i) ? '0 : sat16(ec_wide);
           step_state_q <= StepLoop;
         end
         default: begin

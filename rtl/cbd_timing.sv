@@ -65,7 +65,6 @@ module cbd_timing #(
   localparam int unsigned StageW = $clog2(2 * Stages);
   localparam int unsigned ThirdQ16 = 10923;
   localparam int unsigned IotaW = 24;
-  localparam int unsigned TrackIotaW = 9;
   localparam int unsigned EtW = 16;
 
   // HELPERS
@@ -316,25 +315,19 @@ module cbd_timing #(
   logic signed [  IotaW:0] iota_sum;
   logic signed [IotaW-1:0] iota_next;
 
-  assign integral_step = mul0_p_i >>> 12;  // et * Kit, 32 bits before the shift
-  assign proportional_step = mul1_p_i >>> 8;
+  // et * Kit and et * Kpt fit in 32 bits before the shifts
+  assign integral_step = (mul0_p_i + (MulPW'(1) <<< 15)) >>> 16;
+  assign proportional_step = tracking_i ? (mul1_p_i >>> 10) : (mul1_p_i >>> 8);
   assign iota_sum = (IotaW + 1)'(iota_i) + (IotaW + 1)'(integral_step);
 
-  // In tracking the integrator is held to 9 bits, about +-970 ppm of timing rate, because a larger
-  // one only lets the timing run through whole symbols in a long burst.
-  logic signed [IotaW:0] iota_max;
-  logic signed [IotaW:0] iota_min;
-
-  assign iota_max = tracking_i ? (IotaW + 1)'(2 ** (TrackIotaW - 1) - 1)
-                               : (IotaW + 1)'(2 ** (IotaW - 1) - 1);
-  assign iota_min = tracking_i ? -(IotaW + 1)'(2 ** (TrackIotaW - 1))
-                               : -(IotaW + 1)'(2 ** (IotaW - 1));
-
+  // The integrator stays at zero until the UW is found
   always_comb begin
-    if (iota_sum > iota_max) begin
-      iota_next = iota_max[IotaW-1:0];
-    end else if (iota_sum < iota_min) begin
-      iota_next = iota_min[IotaW-1:0];
+    if (!tracking_i) begin
+      iota_next = iota_i;
+    end else if (iota_sum > (IotaW + 1)'(2 ** (IotaW - 1) - 1)) begin
+      iota_next = IotaW'(2 ** (IotaW - 1) - 1);
+    end else if (iota_sum < -(IotaW + 1)'(2 ** (IotaW - 1))) begin
+      iota_next = IotaW'(-(2 ** (IotaW - 1)));
     end else begin
       iota_next = iota_sum[IotaW-1:0];
     end

@@ -93,6 +93,9 @@ package cbd_back_model_pkg;
     return (value >= 0) ? 1 : -1;
   endfunction
 
+  // Mean of an OQPSK rail half a symbol from its own strobe, c_trans
+  localparam longint OqpskTransition = 1830;
+
   // PER-CONTEXT MODEL
 
   typedef struct {
@@ -309,8 +312,11 @@ package cbd_back_model_pkg;
         ModeOqpsk: begin
           uq_cur = decide(md.q);  // uQ(k-1)
           et = md.i * ((ui_prev - ui) / 2) + dq_prev * ((uq_prev - uq_cur) / 2);
-          e = d.q * ui - md.i * uq_cur;
-          ec = (e * 181) >>> 8;
+          if (step > 0) begin
+            e = (dq_prev - OqpskTransition * (uq_prev + uq_cur)) * ui_prev -
+                (md.i - OqpskTransition * (ui_prev + ui)) * uq_cur;
+            ec = (e * 181) >>> 8;
+          end
         end
         default: begin
           uq_cur = 1;
@@ -347,8 +353,8 @@ package cbd_back_model_pkg;
       // Loop update in order
       nu = sat(nu + ec * ki, 32);
       theta = wrap32(theta + nu + ((ec * kp) <<< 4));
-      iota = sat(iota + ((et * kit) >>> 12), tracking ? 9 : 24);
-      tau = wrap32(tau + (4 <<< 16) + ((et * kpt) >>> 8) + iota);
+      if (tracking) iota = sat(iota + rnd(et * kit, 16), 24);
+      tau = wrap32(tau + (4 <<< 16) + ((et * kpt) >>> (tracking ? 10 : 8)) + iota);
 
       ui_prev = ui;
       uq_prev = uq_cur;
