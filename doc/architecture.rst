@@ -351,14 +351,29 @@ Step k gives symbol L0 + k as ``(di, dq)`` for BPSK and QPSK. For BPSK frame syn
 Loop gains
 ~~~~~~~~~~
 
-The carrier loop is a second-order PI loop, and so is the timing loop in tracking. We size them with the loop-design equations of "New Architecture of π/3-BPSK Demodulator for Transionospheric Links" (IRJET vol. 10 no. 12, 2023), section 2.2. With damping zeta = 0.707 and the design parameter ``theta_d = Bn T / (zeta + 1 / (4 zeta))``, the loop constants are ``Kp K = 4 zeta theta_d / (1 + 2 zeta theta_d + theta_d^2)`` and ``Ki K = 4 theta_d^2 / (1 + 2 zeta theta_d + theta_d^2)``, where K is the detector gain and Bn the one-sided noise bandwidth. The natural frequency is ``omega_n T = 2 theta_d``. The steady-state phase error variance of the linear loop is ``Bn T / (Es/N0)``, the figure the phase-variance run compares against.
+The carrier loop is a second-order PI loop, and so is the timing loop in tracking. We size them with the loop-design equations of "New Architecture of π/3-BPSK Demodulator for Transionospheric Links" (IRJET vol. 10 no. 12, 2023), section 2.2. With damping zeta = 0.707 and the design parameter ``theta_d = Bn T / (zeta + 1 / (4 zeta))``, the loop constants are ``Kp K = 4 zeta theta_d / (1 + 2 zeta theta_d + theta_d^2)`` and ``Ki K = 4 theta_d^2 / (1 + 2 zeta theta_d + theta_d^2)``, where K is the detector gain and Bn the one-sided noise bandwidth. The natural frequency is ``omega_n T = 2 theta_d``. For given register values the equations are inverted with ``D = 1 / (1 - Kp K / 2 - Ki K / 4)``, ``theta_d = sqrt(Ki K D / 4)`` and ``zeta = Kp K D / (4 theta_d)``. The steady-state phase error variance of the linear loop is ``Bn T / (Es/N0)``, the figure the phase-variance run compares against.
 
 - The carrier detector gain is 4096 per radian and one phase unit is 2^-32 turn, so the register values are ``Kp_reg = Kp * 2^32 / (2 pi 4096 16)`` and ``Ki_reg = Ki * 2^32 / (2 pi 4096)``.
 - Acquisition uses ``Bn T = 0.03`` at both rates. The frequency error left by the data-aided estimate is about 7 Hz rms at 4,800 baud and Eb/N0 of 6 dB (within 2 times of the bound), and the loop pulls in 3 standard deviations, ``2 pi 22 Hz T = 0.029`` rad per symbol, below ``2 zeta omega_n T = 0.080``.
 - Tracking uses ``Bn T = 0.01`` at 4,800 baud and 0.02 at 2,400, so omega_n is 90.5 rad/s at both rates and a 100 Hz/s ramp leaves a steady phase error of ``2 pi 100 / omega_n^2 = 0.077`` rad (4.4 degrees).
-- The timing registers are sized for ``Bn T = 0.06`` with the detector gain of the alternating preamble, about 3217 per sample of timing error, so ``Kpt = Kp * 2^24 / 3217`` and ``Kit = Ki * 2^28 / 3217``. On random data the gain is about half, and so is the bandwidth. A narrower loop (0.02) in acquisition stayed too long near the detector's unstable point half a symbol off and ended OQPSK bursts and some BPSK bursts as LOST (``curves-quick``), because the preamble gives it only 32 symbols.
-- In acquisition only Kpt acts, a first-order loop with ``Kp K = 0.148`` and ``Bn T = Kp K / (2 (2 - Kp K)) = 0.040``.
-- In tracking the timing loop takes Kpt / 4 and Kit / 16 through the shifts of the loop update. That gives ``Kp K = 0.0369`` and ``Ki K = 0.00074``, so theta_d is 0.0142, zeta 0.66 and ``Bn T`` 0.015 at the preamble gain, about 0.008 on random data. The acquisition bandwidth kept after lock let the timing jitter and its integrator wander by up to 0.5% of a symbol per step, and with the integrator unclamped it slipped whole symbols at Eb/N0 of 5 to 6 dB (BER runs of ``curves`` on a trial model).
+- The timing registers are sized for ``Bn T = 0.06`` with the detector gain of the BPSK alternating preamble, 3217 per MF sample of timing error, so ``Kpt = Kp * 2^24 / 3217`` and ``Kit = Ki * 2^28 / 3217``. A narrower loop (0.02) in acquisition stayed too long near the detector's unstable point half a symbol off and ended OQPSK bursts and some BPSK bursts as LOST (``curves-quick``), because the preamble gives it only 32 symbols.
+- In acquisition only Kpt acts, a first-order loop with ``Bn T = Kp K / (2 (2 - Kp K))``. In tracking the shifts of the loop update take Kpt / 4 and Kit / 16. The acquisition bandwidth kept after lock let the timing jitter and its integrator wander by up to 0.5% of a symbol per step, and with the integrator unclamped it slipped whole symbols at Eb/N0 of 5 to 6 dB (BER runs of ``curves`` on a trial model).
+
+The zero-crossing detector has a gain of ``pi A / 4`` per MF sample for each rail that changes sign, where A is the rail amplitude (4096 for BPSK, 2896 for QPSK and OQPSK). The preamble alternates on every rail except the Q rail of OQPSK, and random data changes sign on half of the symbols. The gain, and with it the loop, therefore differs by mode and segment. Tracking starts after the UW, so it runs only at the data gain.
+
+=====================  ======  ===========  ================  ===========  =================
+Mode and segment       K       Acq. Kp K    Acq. Bn T         Trk. zeta    Trk. Bn T
+=====================  ======  ===========  ================  ===========  =================
+BPSK preamble          3217    0.148        0.040             0.686        0.0144
+QPSK preamble          4550    0.209        0.058             0.82         0.018
+OQPSK preamble         2275    0.104        0.028             0.57         0.0116
+BPSK data              1608    0.074        0.019             0.48         0.0097
+QPSK and OQPSK data    2275    0.104        0.028             0.57         0.0116
+=====================  ======  ===========  ================  ===========  =================
+
+The first-order acquisition has no damping figure. The tracking loop is second order on the data, with zeta 0.48 for BPSK and 0.57 for QPSK and OQPSK, below the 0.707 of the carrier loop. At the BPSK preamble gain the tracking constants are ``Kp K = 0.0369`` and ``Ki K = 0.00074``, which give theta_d 0.0137.
+
+We kept Kit / 16 in tracking. A trial model with Kit / 32 (zeta 0.68 for BPSK and 0.81 for QPSK and OQPSK on data, Bn T 0.0072 and 0.0091) moved the BER loss at 1e-3 by at most 0.02 dB in any mode and lost the same bursts in ``curves``.
 
 =================  ========  ========  =================
 Loop               Bn T      Kp reg    Ki reg
@@ -369,7 +384,7 @@ carrier trk. 2400  0.02      542       231
 timing             0.06      770       986
 =================  ========  ========  =================
 
-The timing loop uses the one register pair in both phases, with the shifts of the loop update. It runs at ``Bn T = 0.040`` (first order) in acquisition and 0.015 in tracking.
+The timing loop uses the one register pair in both phases, with the shifts of the loop update. The Bn T of 0.06 in the table is that of the register values at the BPSK preamble gain, and the loop runs at the figures of the mode table above.
 
 Frame sync
 ----------

@@ -212,6 +212,8 @@ module cbd_back #(
   logic signed [ MulBW-1:0] mul1_b;
   logic signed [ MulPW-1:0] mul0_p;
   logic signed [ MulPW-1:0] mul1_p;
+  logic signed [ MulPW-1:0] mul0_p_q;
+  logic signed [ MulPW-1:0] mul1_p_q;
 
   assign mf_z_valid = beat_valid_i && beat_i.is_data && (st_q != StIdle);
 
@@ -315,8 +317,8 @@ module cbd_back #(
       .mul0_b_o      (tim_b0),
       .mul1_a_o      (tim_a1),
       .mul1_b_o      (tim_b1),
-      .mul0_p_i      (mul0_p),
-      .mul1_p_i      (mul1_p)
+      .mul0_p_i      (mul0_p_q),
+      .mul1_p_i      (mul1_p_q)
   );
 
   logic        [PhaseW-1:0] theta_next;
@@ -402,8 +404,8 @@ module cbd_back #(
       .mul0_b_o      (car_b0),
       .mul1_a_o      (car_a1),
       .mul1_b_o      (car_b1),
-      .mul0_p_i      (mul0_p),
-      .mul1_p_i      (mul1_p)
+      .mul0_p_i      (mul0_p_q),
+      .mul1_p_i      (mul1_p_q)
   );
 
   // SHARED MULTIPLIERS
@@ -415,6 +417,12 @@ module cbd_back #(
   assign mul1_b = (mf_req ? mf_b1 : '0) | (tim_req ? tim_b1 : '0) | (car_req ? car_b1 : '0);
   assign mul0_p = MulPW'(mul0_a) * MulPW'(mul0_b);
   assign mul1_p = MulPW'(mul1_a) * MulPW'(mul1_b);
+
+  // Timing and carrier take the products a cycle late, the matched filter registers its own
+  always_ff @(posedge clk_i) begin
+    mul0_p_q <= mul0_p;
+    mul1_p_q <= mul1_p;
+  end
 
   // STATE RAM
 

@@ -137,14 +137,18 @@ module cbd_carrier #(
 
   // STEP
 
-  typedef enum logic [2:0] {
+  // Products are registered, so each state takes the product asked for in the state before
+  typedef enum logic [3:0] {
     StepIdle,
     StepOnI,
     StepOnQ,
     StepMidI,
     StepMidQ,
+    StepMidLast,
     StepDecide,
-    StepLoop
+    StepScale,
+    StepLoop,
+    StepUpdate
   } step_state_e;
 
   step_state_e              step_state_q;
@@ -156,6 +160,7 @@ module cbd_carrier #(
   iq_t                      md_q;
   logic                     ui_neg_q;
   logic                     uq_neg_q;
+  logic signed [   MfW+1:0] error_q;  // detector output before the 181/256 scaling
   logic signed [   EcW-1:0] ec_q;
   logic        [PhaseW-1:0] theta_q;
   logic signed [      31:0] nu_q;
@@ -192,6 +197,7 @@ module cbd_carrier #(
   logic signed [  MfW+1:0] cross_term;
   logic signed [  MfW+1:0] error_sum;
   logic signed [MulPW-1:0] ec_wide;
+  logic signed [  MfW+1:0] error_value;
 
   assign ui_neg   = d_q.i[MfW-1];
   assign uq_neg   = offset_q ? md_q.q[MfW-1] : d_q.q[MfW-1];
@@ -209,12 +215,16 @@ module cbd_carrier #(
       cross_term = uq_neg ? -(MfW + 2)'(d_q.i) : (MfW + 2)'(d_q.i);
     end
     error_sum = on_q_term - cross_term;
-    if (quadrature) begin
-      ec_wide = (MulPW'(error_sum) * MulPW'(181)) >>> 8;
+    if (offset_q && ec_zero_i) begin
+      error_value = '0;
+    end else if (quadrature) begin
+      error_value = error_sum;
     end else begin
-      ec_wide = MulPW'(on_q_term);
+      error_value = on_q_term;
     end
   end
+
+  assign ec_wide = quadrature ? ((MulPW'(error_q) * MulPW'(181)) >>> 8) : MulPW'(error_q);
 
   // Loop update
   logic signed [33:0] nu_sum;
@@ -242,6 +252,7 @@ module cbd_carrier #(
       md_q         <= '0;
       ui_neg_q     <= 1'b0;
       uq_neg_q     <= 1'b0;
+      error_q      <= '0;
       ec_q         <= '0;
       theta_q      <= '0;
       nu_q         <= '0;
@@ -259,26 +270,36 @@ module cbd_carrier #(
           end
         end
         StepOnI: begin
-          d_q.i        <= rot_real;
           step_state_q <= StepOnQ;
         end
         StepOnQ: begin
-          d_q.q        <= rot_imag;
+          d_q.i        <= rot_real;
           step_state_q <= StepMidI;
         end
         StepMidI: begin
-          md_q.i       <= rot_real;
+          d_q.q        <= rot_imag;
           step_state_q <= StepMidQ;
         end
         StepMidQ: begin
+          md_q.i       <= rot_real;
+          step_state_q <= StepMidLast;
+        end
+        StepMidLast: begin
           md_q.q       <= rot_imag;
           step_state_q <= StepDecide;
         end
         StepDecide: begin
           ui_neg_q     <= ui_neg;
           uq_neg_q     <= uq_neg;
-          ec_q         <= (offset_q && ec_zero_i) ? '0 : sat16(ec_wide);
+          error_q      <= error_value;
+          step_state_q <= StepScale;
+        end
+        StepScale: begin
+          ec_q         <= sat16(ec_wide);
           step_state_q <= StepLoop;
+        end
+        StepLoop: begin
+          step_state_q <= StepUpdate;
         end
         default: begin
           nu_q         <= nu_next;
@@ -298,10 +319,11 @@ module cbd_carrier #(
 
   // FREQUENCY ESTIMATE ACCUMULATION
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     EstIdle,
     EstReal,
     EstImag,
+    EstLast,  // imaginary product of the last lag
     EstShift
   } est_state_e;
 
@@ -350,10 +372,13 @@ module cbd_carrier #(
         EstImag: begin
           lag_q <= lag_q + 1'b1;
           if (lag_q == LagW'(Lags - 1)) begin
-            est_state_q <= EstShift;
+            est_state_q <= EstLast;
           end else begin
             est_state_q <= EstReal;
           end
+        end
+        EstLast: begin
+          est_state_q <= EstShift;
         end
         default: begin
           est_state_q <= EstIdle;
@@ -362,14 +387,23 @@ module cbd_carrier #(
     end
   end
 
+  // The real product of a lag is taken while its imaginary one is asked for, and that one with the
+  // next lag's real product
+  logic take_real;
+  logic take_imag;
+
+  assign take_real = (est_state_q == EstImag);
+  assign take_imag = (est_state_q == EstReal && lag_q != '0) || (est_state_q == EstLast);
+
   always_comb begin
     r_we_o = 1'b0;
     r_re_o = r_re_i;
     r_im_o = r_im_i;
-    if (est_state_q == EstReal) begin
+    if (take_real) begin
       r_we_o = 1'b1;
       r_re_o = r_re_i + AccW'(mul0_p_i) + AccW'(mul1_p_i);
-    end else if (est_state_q == EstImag) begin
+    end
+    if (take_imag) begin
       r_we_o = 1'b1;
       r_im_o = r_im_i + AccW'(mul0_p_i) - AccW'(mul1_p_i);
     end
@@ -383,15 +417,35 @@ module cbd_carrier #(
 
   assign est_busy_o = (est_state_q != EstIdle);
 
-  // Phase sum
-  assign p_we_o = in_phase;
-  assign p_re_o = p_re_i + SumW'(w_i.i);
-  assign p_im_o = p_im_i + SumW'(w_i.q);
+  // Phase sum, from MF samples held for a cycle so that the sum does not follow the MF rounding
+  logic phase_we_q;
+  iq_t  phase_w_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_we_q <= 1'b0;
+    end else begin
+      phase_we_q <= in_phase;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_phase) begin
+      phase_w_q <= w_i;
+    end
+  end
+
+  assign p_we_o = phase_we_q;
+  assign p_re_o = p_re_i + SumW'(phase_w_q.i);
+  assign p_im_o = p_im_i + SumW'(phase_w_q.q);
 
   // ESTIMATES AT THE JOB END
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     FinIdle,
+    FinFreqWidth,
+    FinFreqFit,
+    FinFreqStart,
     FinFreqAngle,
     FinFreqScale,
     FinPhaseAngle,
@@ -419,33 +473,44 @@ module cbd_carrier #(
   logic                          loop_start_q;
   logic                          finish_done_q;
 
-  // R scaled into 23 bits
+  // R scaled into 23 bits, the shift and the scaled values each in a cycle of their own
   logic        [            6:0] width_re;
   logic        [            6:0] width_im;
   logic        [            6:0] width_max;
   logic        [            6:0] shift;
+  logic        [            6:0] shift_q;
   logic signed [       AccW-1:0] scaled_re;
   logic signed [       AccW-1:0] scaled_im;
+  logic signed [  CordicInW-1:0] fit_re_q;
+  logic signed [  CordicInW-1:0] fit_im_q;
 
   assign width_re = signed_width(r_re_i);
   assign width_im = signed_width(r_im_i);
   assign width_max = (width_re > width_im) ? width_re : width_im;
   assign shift = (width_max > 7'(FitW)) ? width_max - 7'(FitW) : '0;
-  assign scaled_re = r_re_i >>> shift;
-  assign scaled_im = r_im_i >>> shift;
+  assign scaled_re = r_re_i >>> shift_q;
+  assign scaled_im = r_im_i >>> shift_q;
+
+  always_ff @(posedge clk_i) begin
+    if (fin_state_q == FinFreqWidth) begin
+      shift_q <= shift;
+    end
+    if (fin_state_q == FinFreqFit) begin
+      fit_re_q <= CordicInW'(scaled_re);
+      fit_im_q <= CordicInW'(scaled_im);
+    end
+  end
 
   always_comb begin
     cordic_start = 1'b0;
-    cordic_x     = CordicInW'(scaled_re);
-    cordic_y     = CordicInW'(scaled_im);
-    if (fin_state_q == FinIdle && finish_start_i) begin
-      if (freq_end_i) begin
-        cordic_start = 1'b1;
-      end else if (phase_end_i) begin
-        cordic_start = 1'b1;
-        cordic_x     = CordicInW'(p_re_i);
-        cordic_y     = CordicInW'(p_im_i);
-      end
+    cordic_x     = fit_re_q;
+    cordic_y     = fit_im_q;
+    if (fin_state_q == FinFreqStart) begin
+      cordic_start = 1'b1;
+    end else if (fin_state_q == FinIdle && finish_start_i && !freq_end_i && phase_end_i) begin
+      cordic_start = 1'b1;
+      cordic_x     = CordicInW'(p_re_i);
+      cordic_y     = CordicInW'(p_im_i);
     end
   end
 
@@ -510,13 +575,22 @@ module cbd_carrier #(
         FinIdle: begin
           if (finish_start_i) begin
             if (freq_end_i) begin
-              fin_state_q <= FinFreqAngle;
+              fin_state_q <= FinFreqWidth;
             end else if (phase_end_i) begin
               fin_state_q <= FinPhaseAngle;
             end else begin
               fin_state_q <= FinDone;
             end
           end
+        end
+        FinFreqWidth: begin
+          fin_state_q <= FinFreqFit;
+        end
+        FinFreqFit: begin
+          fin_state_q <= FinFreqStart;
+        end
+        FinFreqStart: begin
+          fin_state_q <= FinFreqAngle;
         end
         FinFreqAngle: begin
           if (cordic_done) begin
@@ -651,6 +725,11 @@ module cbd_carrier #(
   divider_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start |-> !divide_busy)
   else $error("cbd_carrier: divider started while busy");
+
+  phase_sum_before_finish_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   finish_start_i |-> !phase_we_q && !in_phase)
+  else $error("cbd_carrier: estimate finish started before the phase sum is complete");
 
   cordic_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_start |-> !cordic_busy)

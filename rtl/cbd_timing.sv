@@ -62,7 +62,7 @@ module cbd_timing #(
   localparam int unsigned SlotW = $clog2(JobOutputs + 1);
   localparam int unsigned Taps = 6;  // w[n-3] to w[n+2]
   localparam int unsigned Stages = 5;  // three Horner steps, the 1/6 scaling and the gain
-  localparam int unsigned StageW = $clog2(2 * Stages);
+  localparam int unsigned StageW = $clog2(2 * Stages + 1);
   localparam int unsigned ThirdQ16 = 10923;
   localparam int unsigned IotaW = 24;
   localparam int unsigned EtW = 16;
@@ -126,6 +126,8 @@ module cbd_timing #(
 
   // INTERPOLATION
 
+  // The on-time and midpoint passes take turns on the multipliers. Each product is registered, so
+  // a pass has two cycles from one Horner step to the next.
   typedef enum logic {
     InterpIdle,
     InterpMultiply
@@ -134,8 +136,10 @@ module cbd_timing #(
   interp_state_e              interp_state_q;
   logic          [StageW-1:0] stage_q;
   iq_t                        tap_q          [Taps];  // w[n-3] to w[n+2]
-  logic signed   [ MulAW-1:0] t_i_q;
-  logic signed   [ MulAW-1:0] t_q_q;
+  logic signed   [ MulAW-1:0] t_on_i_q;
+  logic signed   [ MulAW-1:0] t_on_q_q;
+  logic signed   [ MulAW-1:0] t_mid_i_q;
+  logic signed   [ MulAW-1:0] t_mid_q_q;
   iq_t                        on_q;
   iq_t                        mid_q;
   logic                       interp_done_q;
@@ -172,19 +176,32 @@ module cbd_timing #(
     return terms;
   endfunction
 
-  logic                    second;  // midpoint pass
-  logic        [      2:0] sub;
+  logic                    issue;
+  logic                    issue_second;  // midpoint pass
+  logic        [      2:0] issue_sub;
+  logic                    take;
+  logic                    take_second;
+  logic        [      2:0] take_sub;
+  logic signed [MulAW-1:0] t_i;
+  logic signed [MulAW-1:0] t_q;
   farrow_t                 terms_i;
   farrow_t                 terms_q;
   logic signed [MulAW-1:0] op_i;
   logic signed [MulAW-1:0] op_q;
   logic signed [MulBW-1:0] op_b;
 
-  assign second = (stage_q >= StageW'(Stages));
-  assign sub = second ? 3'(stage_q - StageW'(Stages)) : 3'(stage_q);
+  // Stage s issues Horner step s / 2 of pass s mod 2 and takes the product issued in stage s - 1
+  assign issue        = (interp_state_q == InterpMultiply) && (stage_q < StageW'(2 * Stages));
+  assign issue_second = stage_q[0];
+  assign issue_sub    = 3'(stage_q >> 1);
+  assign take         = (interp_state_q == InterpMultiply) && (stage_q != '0);
+  assign take_second  = !stage_q[0];
+  assign take_sub     = 3'((stage_q - 1'b1) >> 1);
+  assign t_i          = issue_second ? t_mid_i_q : t_on_i_q;
+  assign t_q          = issue_second ? t_mid_q_q : t_on_q_q;
 
   always_comb begin
-    if (second) begin
+    if (issue_second) begin
       terms_i = farrow_terms(tap_q[0].i, tap_q[1].i, tap_q[2].i, tap_q[3].i);
       terms_q = farrow_terms(tap_q[0].q, tap_q[1].q, tap_q[2].q, tap_q[3].q);
     end else begin
@@ -192,41 +209,50 @@ module cbd_timing #(
       terms_q = farrow_terms(tap_q[2].q, tap_q[3].q, tap_q[4].q, tap_q[5].q);
     end
 
-    case (sub)
+    case (issue_sub)
       3'd0: begin
         op_i = terms_i.c3;
         op_q = terms_q.c3;
         op_b = MulBW'(mu);
       end
       3'd1: begin
-        op_i = t_i_q + terms_i.c2;
-        op_q = t_q_q + terms_q.c2;
+        op_i = t_i + terms_i.c2;
+        op_q = t_q + terms_q.c2;
         op_b = MulBW'(mu);
       end
       3'd2: begin
-        op_i = t_i_q + terms_i.c1;
-        op_q = t_q_q + terms_q.c1;
+        op_i = t_i + terms_i.c1;
+        op_q = t_q + terms_q.c1;
         op_b = MulBW'(mu);
       end
       3'd3: begin
-        op_i = t_i_q + terms_i.x6;
-        op_q = t_q_q + terms_q.x6;
+        op_i = t_i + terms_i.x6;
+        op_q = t_q + terms_q.x6;
         op_b = MulBW'(ThirdQ16);
       end
       default: begin
-        op_i = t_i_q;
-        op_q = t_q_q;
+        op_i = t_i;
+        op_q = t_q;
         op_b = MulBW'(gain_i);
       end
     endcase
   end
 
+  // Product of a Horner step or of the 1/6 scaling, by the rule of the step
+  logic signed [MulAW-1:0] next_i;
+  logic signed [MulAW-1:0] next_q;
+
+  assign next_i = (take_sub == 3'd3) ? MulAW'(round16_sat(mul0_p_i)) : MulAW'(mul0_p_i >>> 16);
+  assign next_q = (take_sub == 3'd3) ? MulAW'(round16_sat(mul1_p_i)) : MulAW'(mul1_p_i >>> 16);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interp_state_q <= InterpIdle;
       stage_q        <= '0;
-      t_i_q          <= '0;
-      t_q_q          <= '0;
+      t_on_i_q       <= '0;
+      t_on_q_q       <= '0;
+      t_mid_i_q      <= '0;
+      t_mid_q_q      <= '0;
       on_q           <= '0;
       mid_q          <= '0;
       interp_done_q  <= 1'b0;
@@ -241,26 +267,22 @@ module cbd_timing #(
         end
         default: begin
           stage_q <= stage_q + 1'b1;
-          case (sub)
-            3'd0, 3'd1, 3'd2: begin
-              t_i_q <= MulAW'(mul0_p_i >>> 16);
-              t_q_q <= MulAW'(mul1_p_i >>> 16);
+          if (take && take_sub == 3'd4) begin
+            if (take_second) begin
+              mid_q.i <= round16_sat(mul0_p_i);
+              mid_q.q <= round16_sat(mul1_p_i);
+            end else begin
+              on_q.i <= round16_sat(mul0_p_i);
+              on_q.q <= round16_sat(mul1_p_i);
             end
-            3'd3: begin
-              t_i_q <= MulAW'(round16_sat(mul0_p_i));
-              t_q_q <= MulAW'(round16_sat(mul1_p_i));
-            end
-            default: begin
-              if (second) begin
-                mid_q.i <= round16_sat(mul0_p_i);
-                mid_q.q <= round16_sat(mul1_p_i);
-              end else begin
-                on_q.i <= round16_sat(mul0_p_i);
-                on_q.q <= round16_sat(mul1_p_i);
-              end
-            end
-          endcase
-          if (stage_q == StageW'(2 * Stages - 1)) begin
+          end else if (take && take_second) begin
+            t_mid_i_q <= next_i;
+            t_mid_q_q <= next_q;
+          end else if (take) begin
+            t_on_i_q <= next_i;
+            t_on_q_q <= next_q;
+          end
+          if (stage_q == StageW'(2 * Stages)) begin
             interp_state_q <= InterpIdle;
             interp_done_q  <= 1'b1;
           end
@@ -284,7 +306,8 @@ module cbd_timing #(
 
   // TIMING DETECTOR AND LOOP
 
-  logic                    update_busy_q;
+  logic                    update_busy_q;  // gains times et on the multipliers
+  logic                    update_take_q;  // products ready
   logic signed [  EtW-1:0] et_q;
   logic                    update_done_q;
   logic        [     31:0] tau_q;
@@ -336,12 +359,14 @@ module cbd_timing #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_busy_q <= 1'b0;
+      update_take_q <= 1'b0;
       et_q          <= '0;
       update_done_q <= 1'b0;
       tau_q         <= '0;
       iota_q        <= '0;
     end else begin
       update_done_q <= 1'b0;
+      update_take_q <= update_busy_q;
       if (update_start_i) begin
         update_busy_q <= 1'b1;
         if (et_sum > (EtW + 2)'(2 ** (EtW - 1) - 1)) begin
@@ -353,6 +378,7 @@ module cbd_timing #(
         end
       end else if (update_busy_q) begin
         update_busy_q <= 1'b0;
+      end else if (update_take_q) begin
         update_done_q <= 1'b1;
         iota_q        <= iota_next;
         tau_q         <= tau_i + 32'h0004_0000 + 32'(proportional_step) + 32'(iota_next);
@@ -375,7 +401,7 @@ module cbd_timing #(
     mul0_b_o  = op_b;
     mul1_a_o  = op_q;
     mul1_b_o  = op_b;
-    if (interp_state_q == InterpMultiply) begin
+    if (issue) begin
       mul_req_o = 1'b1;
     end else if (update_busy_q) begin
       mul_req_o = 1'b1;
@@ -391,12 +417,12 @@ module cbd_timing #(
 `ifndef SYNTHESIS
   interp_start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   interp_start_i |-> interp_state_q == InterpIdle && !update_busy_q)
+                   interp_start_i |-> interp_state_q == InterpIdle && !update_busy_q && !update_take_q)
   else $error("cbd_timing: interpolation started while busy");
 
   update_start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   update_start_i |-> interp_state_q == InterpIdle && !update_busy_q)
+                   update_start_i |-> interp_state_q == InterpIdle && !update_busy_q && !update_take_q)
   else $error("cbd_timing: loop update started while busy");
 
   job_samples_bounded_a :
