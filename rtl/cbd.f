@@ -20,6 +20,7 @@ rtl/cbd_front.sv
 rtl/cbd_matched_filter.sv
 rtl/cbd_timing.sv
 rtl/cbd_carrier.sv
+rtl/cbd_back_datapath.sv
 rtl/cbd_back.sv
 rtl/cbd_esn0.sv
 rtl/cbd_frame_sync.sv

@@ -36,9 +36,6 @@ module cbd_back #(
   import cbd_pkg::*;
 
   localparam int unsigned Contexts = Cfg.num_contexts;
-  localparam int unsigned MulAW = 22;
-  localparam int unsigned MulBW = 25;
-  localparam int unsigned MulPW = MulAW + MulBW;
   localparam int unsigned IndexW = 16;
   localparam int unsigned KeptSamples = 8;
   localparam int unsigned Lags = 16;
@@ -179,206 +176,97 @@ module cbd_back #(
   assign phase_last = phase_first + IndexW'(4 * 7);
   assign loop_start = fast ? IndexW'(4 * 120) : IndexW'(4 * 90);
 
-  // SUBUNITS
+  // LOOP DATAPATH
 
-  logic                     mf_start;
-  logic                     mf_busy;
-  logic                     mf_done;
-  logic                     mf_z_valid;
-  logic                     mf_z_ready;
-  logic                     w_valid;
-  logic        [IndexW-1:0] w_index;
-  iq_t                      w;
-  logic                     est_busy;
-
-  logic                     mf_req;
-  logic                     tim_req;
-  logic                     car_req;
-  logic signed [ MulAW-1:0] mf_a0;
-  logic signed [ MulBW-1:0] mf_b0;
-  logic signed [ MulAW-1:0] mf_a1;
-  logic signed [ MulBW-1:0] mf_b1;
-  logic signed [ MulAW-1:0] tim_a0;
-  logic signed [ MulBW-1:0] tim_b0;
-  logic signed [ MulAW-1:0] tim_a1;
-  logic signed [ MulBW-1:0] tim_b1;
-  logic signed [ MulAW-1:0] car_a0;
-  logic signed [ MulBW-1:0] car_b0;
-  logic signed [ MulAW-1:0] car_a1;
-  logic signed [ MulBW-1:0] car_b1;
-  logic signed [ MulAW-1:0] mul0_a;
-  logic signed [ MulBW-1:0] mul0_b;
-  logic signed [ MulAW-1:0] mul1_a;
-  logic signed [ MulBW-1:0] mul1_b;
-  logic signed [ MulPW-1:0] mul0_p;
-  logic signed [ MulPW-1:0] mul1_p;
-  logic signed [ MulPW-1:0] mul0_p_q;
-  logic signed [ MulPW-1:0] mul1_p_q;
+  logic                          mf_start;
+  logic                          mf_busy;
+  logic                          mf_done;
+  logic                          mf_z_valid;
+  logic                          mf_z_ready;
+  logic                          w_valid;
+  logic                          interp_start;
+  logic                          interp_done;
+  logic                          step_start;
+  logic                          step_done;
+  iq_t                           d;
+  logic signed [        MfW-1:0] mdq;
+  logic                          ui_neg;
+  logic                          uq_neg;
+  logic        [     PhaseW-1:0] theta_next;
+  logic signed [           31:0] nu_next;
+  logic                          update_start;
+  logic                          update_done;
+  logic        [           31:0] tau_next;
+  logic signed [           23:0] iota_next;
+  iq_t         [KeptSamples-1:0] kept_out;
+  iq_t         [       Lags-1:0] recent_out;
+  logic                          recent_we;
+  logic signed [           63:0] r_re_next;
+  logic signed [           63:0] r_im_next;
+  logic                          r_we;
+  logic signed [           18:0] p_re_next;
+  logic signed [           18:0] p_im_next;
+  logic                          p_we;
+  logic                          finish_start;
+  logic                          finish_done;
+  logic                          freq_we;
+  logic        [     PhaseW-1:0] freq_delta;
+  logic                          loop_begin;
+  logic        [      GainW-1:0] gain_start;
 
   assign mf_z_valid = beat_valid_i && beat_i.is_data && (st_q != StIdle);
 
-  cbd_matched_filter #(
-      .Cfg  (Cfg),
-      .iq_t (iq_t),
-      .MulAW(MulAW),
-      .MulBW(MulBW)
-  ) u_matched_filter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ram_enable_i(ram_enable_i),
-      .start_i     (mf_start),
-      .ctx_i       (tok_q.ctx),
-      .rate_i      (state_q.base.rate),
-      .hist_valid_i(state_q.base.hist_valid),
-      .j_first_i   (j_first),
-      .busy_o      (mf_busy),
-      .done_o      (mf_done),
-      .z_valid_i   (mf_z_valid),
-      .z_ready_o   (mf_z_ready),
-      .z_i         (beat_i.value),
-      .w_valid_o   (w_valid),
-      .w_index_o   (w_index),
-      .w_o         (w),
-      .hold_i      (est_busy),
-      .mul_req_o   (mf_req),
-      .mul0_a_o    (mf_a0),
-      .mul0_b_o    (mf_b0),
-      .mul1_a_o    (mf_a1),
-      .mul1_b_o    (mf_b1),
-      .mul0_p_i    (mul0_p),
-      .mul1_p_i    (mul1_p)
-  );
-
-  logic                  step_start;
-  logic                  step_done;
-  iq_t                   d;
-  iq_t                   md;
-  logic                  ui_neg;
-  logic                  uq_neg;
-  logic                  interp_start;
-  logic                  interp_done;
-  iq_t                   on_value;
-  iq_t                   mid_value;
-  logic                  update_start;
-  logic                  update_done;
-  logic        [   31:0] tau_next;
-  logic signed [   23:0] iota_next;
-  iq_t                   kept_in      [KeptSamples];
-  iq_t                   kept_out     [KeptSamples];
-  logic                  et_zero;
-  logic signed [MfW-1:0] q_term;
-
-  for (genvar slot = 0; slot < KeptSamples; slot++) begin : g_kept
-    assign kept_in[slot] = state_q.base.kept[slot];
-  end
-
-  assign et_zero = (state_q.base.step == '0) || (oqpsk && state_q.base.step == SymbolW'(1));
-
-  cbd_timing #(
+  cbd_back_datapath #(
       .Cfg        (Cfg),
       .iq_t       (iq_t),
       .gains_t    (gains_t),
-      .MulAW      (MulAW),
-      .MulBW      (MulBW),
-      .KeptSamples(KeptSamples)
-  ) u_timing (
+      .loop_cfg_t (loop_cfg_t),
+      .KeptSamples(KeptSamples),
+      .Lags       (Lags)
+  ) u_datapath (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .ram_enable_i  (ram_enable_i),
       .job_start_i   (mf_start),
-      .j_first_i     (j_first),
+      .ctx_i         (tok_q.ctx),
       .rate_i        (state_q.base.rate),
       .mode_i        (mode),
-      .kept_i        (kept_in),
+      .hist_valid_i  (state_q.base.hist_valid),
+      .j_first_i     (j_first),
+      .tracking_i    (tracking_q),
+      .loops_i       (state_q.base.loops),
+      .z_valid_i     (mf_z_valid),
+      .z_ready_o     (mf_z_ready),
+      .z_i           (beat_i.value),
+      .mf_busy_o     (mf_busy),
+      .mf_done_o     (mf_done),
+      .w_valid_o     (w_valid),
+      .kept_i        (state_q.base.kept),
       .kept_o        (kept_out),
-      .w_valid_i     (w_valid),
-      .w_i           (w),
       .tau_i         (state_q.base.tau),
       .iota_i        (state_q.base.iota),
-      .tracking_i    (tracking_q),
       .gain_i        (state_q.base.gain),
-      .gains_i       (state_q.base.loops.timing),
-      .interp_start_i(interp_start),
-      .interp_done_o (interp_done),
-      .on_o          (on_value),
-      .mid_o         (mid_value),
-      .update_start_i(update_start),
-      .et_zero_i     (et_zero),
-      .mdi_i         (md.i),
-      .q_term_i      (q_term),
-      .ui_prev_neg_i (state_q.base.ui_prev_neg),
-      .ui_neg_i      (ui_neg),
-      .uq_prev_neg_i (state_q.base.uq_prev_neg),
-      .uq_neg_i      (uq_neg),
-      .update_done_o (update_done),
-      .tau_o         (tau_next),
-      .iota_o        (iota_next),
-      .mul_req_o     (tim_req),
-      .mul0_a_o      (tim_a0),
-      .mul0_b_o      (tim_b0),
-      .mul1_a_o      (tim_a1),
-      .mul1_b_o      (tim_b1),
-      .mul0_p_i      (mul0_p_q),
-      .mul1_p_i      (mul1_p_q)
-  );
-
-  logic        [PhaseW-1:0] theta_next;
-  logic signed [      31:0] nu_next;
-  iq_t                      recent_in    [Lags];
-  iq_t                      recent_out   [Lags];
-  logic                     recent_we;
-  logic signed [      63:0] r_re_next;
-  logic signed [      63:0] r_im_next;
-  logic                     r_we;
-  logic signed [      18:0] p_re_next;
-  logic signed [      18:0] p_im_next;
-  logic                     p_we;
-  logic                     finish_start;
-  logic                     finish_done;
-  logic                     freq_we;
-  logic        [PhaseW-1:0] freq_delta;
-  logic                     loop_begin;
-  logic        [ GainW-1:0] gain_start;
-
-  for (genvar lag = 0; lag < Lags; lag++) begin : g_recent
-    assign recent_in[lag] = state_q.est.recent[lag];
-  end
-
-  assign q_term = oqpsk ? state_q.base.dq_prev : md.q;
-
-  cbd_carrier #(
-      .Cfg    (Cfg),
-      .iq_t   (iq_t),
-      .gains_t(gains_t),
-      .MulAW  (MulAW),
-      .MulBW  (MulBW),
-      .Lags   (Lags)
-  ) u_carrier (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rate_i        (state_q.base.rate),
-      .mode_i        (mode),
       .theta_i       (state_q.base.theta),
       .nu_i          (state_q.base.nu),
-      .gains_i       (tracking_q ? state_q.base.loops.carrier_trk : state_q.base.loops.carrier_acq),
-      .step_start_i  (step_start),
-      .on_i          (on_value),
-      .mid_i         (mid_value),
-      .ec_zero_i     (state_q.base.step == '0),
+      .step_i        (state_q.base.step),
       .ui_prev_neg_i (state_q.base.ui_prev_neg),
       .uq_prev_neg_i (state_q.base.uq_prev_neg),
       .dq_prev_i     (state_q.base.dq_prev),
+      .interp_start_i(interp_start),
+      .interp_done_o (interp_done),
+      .step_start_i  (step_start),
       .step_done_o   (step_done),
       .d_o           (d),
-      .md_o          (md),
+      .mdq_o         (mdq),
       .ui_neg_o      (ui_neg),
       .uq_neg_o      (uq_neg),
       .theta_o       (theta_next),
       .nu_o          (nu_next),
-      .w_valid_i     (w_valid),
-      .w_index_i     (w_index),
-      .w_i           (w),
-      .est_busy_o    (est_busy),
-      .recent_i      (recent_in),
+      .update_start_i(update_start),
+      .update_done_o (update_done),
+      .tau_o         (tau_next),
+      .iota_o        (iota_next),
+      .recent_i      (state_q.est.recent),
       .recent_o      (recent_out),
       .recent_we_o   (recent_we),
       .r_re_i        (state_q.est.r_re),
@@ -398,31 +286,8 @@ module cbd_back #(
       .freq_we_o     (freq_we),
       .freq_delta_o  (freq_delta),
       .loop_start_o  (loop_begin),
-      .gain_o        (gain_start),
-      .mul_req_o     (car_req),
-      .mul0_a_o      (car_a0),
-      .mul0_b_o      (car_b0),
-      .mul1_a_o      (car_a1),
-      .mul1_b_o      (car_b1),
-      .mul0_p_i      (mul0_p_q),
-      .mul1_p_i      (mul1_p_q)
+      .gain_o        (gain_start)
   );
-
-  // SHARED MULTIPLIERS
-
-  // The subunits take turns, so the operands are simply gated and merged
-  assign mul0_a = (mf_req ? mf_a0 : '0) | (tim_req ? tim_a0 : '0) | (car_req ? car_a0 : '0);
-  assign mul0_b = (mf_req ? mf_b0 : '0) | (tim_req ? tim_b0 : '0) | (car_req ? car_b0 : '0);
-  assign mul1_a = (mf_req ? mf_a1 : '0) | (tim_req ? tim_a1 : '0) | (car_req ? car_a1 : '0);
-  assign mul1_b = (mf_req ? mf_b1 : '0) | (tim_req ? tim_b1 : '0) | (car_req ? car_b1 : '0);
-  assign mul0_p = MulPW'(mul0_a) * MulPW'(mul0_b);
-  assign mul1_p = MulPW'(mul1_a) * MulPW'(mul1_b);
-
-  // Timing and carrier take the products a cycle late, the matched filter registers its own
-  always_ff @(posedge clk_i) begin
-    mul0_p_q <= mul0_p;
-    mul1_p_q <= mul1_p;
-  end
 
   // STATE RAM
 
@@ -511,7 +376,7 @@ module cbd_back #(
     symbol_beat.value = d;
     if (oqpsk) begin
       symbol_beat.value.i = state_q.base.di_prev;
-      symbol_beat.value.q = md.q;
+      symbol_beat.value.q = mdq;
     end
   end
 
@@ -564,9 +429,7 @@ module cbd_back #(
 
       // Estimator and loop updates from the subunits
       if (recent_we) begin
-        for (int lag = 0; lag < Lags; lag++) begin
-          state_q.est.recent[lag] <= recent_out[lag];
-        end
+        state_q.est.recent <= recent_out;
       end
       if (r_we) begin
         state_q.est.r_re <= r_re_next;
@@ -731,17 +594,15 @@ module cbd_back #(
 
         StJobEnd: begin
           if (out_free) begin
-            out_valid_q <= 1'b1;
-            out_q       <= '0;
-            out_q.kind  <= BackJobEnd;
-            out_q.tok   <= tok_q;
-            out_q.freq  <= state_q.base.freq;
-            for (int slot = 0; slot < KeptSamples; slot++) begin
-              state_q.base.kept[slot] <= kept_out[slot];
-            end
+            out_valid_q             <= 1'b1;
+            out_q                   <= '0;
+            out_q.kind              <= BackJobEnd;
+            out_q.tok               <= tok_q;
+            out_q.freq              <= state_q.base.freq;
+            state_q.base.kept       <= kept_out;
             state_q.base.hist_valid <= 1'b1;
-            word_q <= '0;
-            st_q <= StStore;
+            word_q                  <= '0;
+            st_q                    <= StStore;
           end
         end
 
@@ -792,10 +653,6 @@ module cbd_back #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    beat_valid_i && beat_ready_o && st_q != StIdle |-> beat_i.is_data)
   else $error("cbd_back: token beat inside a job's data");
-
-  one_multiplier_owner_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({mf_req, tim_req, car_req}))
-  else $error("cbd_back: two subunits drive the multipliers");
 
   ram_enabled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en |-> ram_enable_i)

@@ -4,8 +4,8 @@ module cbd_carrier #(
     parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
     parameter type iq_t = cbd_pkg::iq_t,
     parameter type gains_t = cbd_pkg::gains_t,
-    parameter int unsigned MulAW = 22,
-    parameter int unsigned MulBW = 25,
+    parameter int unsigned MulAW = 25,
+    parameter int unsigned MulBW = 17,
     parameter int unsigned Lags = 16,  // M of the frequency estimate
     localparam int unsigned MulPW = MulAW + MulBW,
     localparam int unsigned IndexW = 16,
@@ -90,6 +90,9 @@ module cbd_carrier #(
   localparam logic [31:0] GainNumerator = 32'd3536390726;
   localparam int unsigned ScaleK = 7710;  // 4,800 baud, half of it at 2,400
   localparam int unsigned OqpskTransition = 1830;  // c_trans
+  // R is a sum of 512 products of 16-bit values and stays within 41 bits, so the 64-bit accumulators
+  // are added in that width
+  localparam int unsigned RSumW = 41;
 
   // HELPERS
 
@@ -148,7 +151,8 @@ module cbd_carrier #(
     StepDecide,
     StepScale,
     StepLoop,
-    StepUpdate
+    StepUpdate,
+    StepTheta
   } step_state_e;
 
   step_state_e              step_state_q;
@@ -164,21 +168,27 @@ module cbd_carrier #(
   logic signed [   EcW-1:0] ec_q;
   logic        [PhaseW-1:0] theta_q;
   logic signed [      31:0] nu_q;
+  logic        [PhaseW-1:0] theta_mid_q;
+  logic        [PhaseW-1:0] theta_part_q;  // theta plus the proportional step
   logic                     step_done_q;
 
   logic signed [      31:0] half_nu;
   logic        [PhaseW-1:0] theta_mid;
-  logic signed [ MulPW-1:0] rot_sum;
-  logic signed [ MulPW-1:0] rot_diff;
+  logic signed [      32:0] rot_sum;  // products of two 16-bit values fit in 32 bits
+  logic signed [      32:0] rot_diff;
+  logic signed [      32:0] rot_real_wide;
+  logic signed [      32:0] rot_imag_wide;
   logic signed [   MfW-1:0] rot_real;
   logic signed [   MfW-1:0] rot_imag;
 
-  assign half_nu   = nu_i >>> 1;
+  assign half_nu = nu_i >>> 1;
   assign theta_mid = theta_i - half_nu;
-  assign rot_sum   = mul0_p_i + mul1_p_i;
-  assign rot_diff  = mul0_p_i - mul1_p_i;
-  assign rot_real  = sat16((rot_sum + (MulPW'(1) <<< 14)) >>> 15);
-  assign rot_imag  = sat16((rot_diff + (MulPW'(1) <<< 14)) >>> 15);
+  assign rot_sum = 33'(mul0_p_i) + 33'(mul1_p_i);
+  assign rot_diff = 33'(mul0_p_i) - 33'(mul1_p_i);
+  assign rot_real_wide = (rot_sum + 33'sd16384) >>> 15;
+  assign rot_imag_wide = (rot_diff + 33'sd16384) >>> 15;
+  assign rot_real = sat16(MulPW'(rot_real_wide));
+  assign rot_imag = sat16(MulPW'(rot_imag_wide));
 
   // c_trans * (u + u') of two decisions
   function automatic logic signed [MfW+1:0] transition_mean(logic first_neg, logic second_neg);
@@ -248,6 +258,8 @@ module cbd_carrier #(
       sin_on_q     <= '0;
       cos_mid_q    <= '0;
       sin_mid_q    <= '0;
+      theta_mid_q  <= '0;
+      theta_part_q <= '0;
       d_q          <= '0;
       md_q         <= '0;
       ui_neg_q     <= 1'b0;
@@ -264,12 +276,13 @@ module cbd_carrier #(
           if (step_start_i) begin
             cos_on_q     <= sine(theta_i[PhaseW-1-:10] + 10'd256);
             sin_on_q     <= sine(theta_i[PhaseW-1-:10]);
-            cos_mid_q    <= sine(theta_mid[PhaseW-1-:10] + 10'd256);
-            sin_mid_q    <= sine(theta_mid[PhaseW-1-:10]);
+            theta_mid_q  <= theta_mid;
             step_state_q <= StepOnI;
           end
         end
         StepOnI: begin
+          cos_mid_q    <= sine(theta_mid_q[PhaseW-1-:10] + 10'd256);
+          sin_mid_q    <= sine(theta_mid_q[PhaseW-1-:10]);
           step_state_q <= StepOnQ;
         end
         StepOnQ: begin
@@ -301,9 +314,13 @@ module cbd_carrier #(
         StepLoop: begin
           step_state_q <= StepUpdate;
         end
-        default: begin
+        StepUpdate: begin
           nu_q         <= nu_next;
-          theta_q      <= theta_i + nu_next + PhaseW'(mul1_p_i <<< 4);
+          theta_part_q <= theta_i + PhaseW'(mul1_p_i <<< 4);
+          step_state_q <= StepTheta;
+        end
+        default: begin
+          theta_q      <= theta_part_q + nu_q;
           step_done_q  <= 1'b1;
           step_state_q <= StepIdle;
         end
@@ -323,7 +340,8 @@ module cbd_carrier #(
     EstIdle,
     EstReal,
     EstImag,
-    EstLast,  // imaginary product of the last lag
+    EstLast,   // imaginary product of the last lag
+    EstDrain,  // its sum into R
     EstShift
   } est_state_e;
 
@@ -378,6 +396,9 @@ module cbd_carrier #(
           end
         end
         EstLast: begin
+          est_state_q <= EstDrain;
+        end
+        EstDrain: begin
           est_state_q <= EstShift;
         end
         default: begin
@@ -388,24 +409,49 @@ module cbd_carrier #(
   end
 
   // The real product of a lag is taken while its imaginary one is asked for, and that one with the
-  // next lag's real product
-  logic take_real;
-  logic take_imag;
+  // next lag's real product. Each pair of products is summed in one cycle and added to R in the next.
+  logic signed [32:0] pair_sum_q;  // products of two 16-bit values fit in 32 bits
+  logic               pair_valid_q;
+  logic               pair_real_q;
 
-  assign take_real = (est_state_q == EstImag);
-  assign take_imag = (est_state_q == EstReal && lag_q != '0) || (est_state_q == EstLast);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+      pair_real_q  <= 1'b0;
+    end else begin
+      pair_valid_q <= 1'b0;
+      if (est_state_q == EstLast || (est_state_q == EstReal && lag_q != '0)) begin
+        pair_valid_q <= 1'b1;
+        pair_real_q  <= 1'b0;
+      end else if (est_state_q == EstImag) begin
+        pair_valid_q <= 1'b1;
+        pair_real_q  <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (est_state_q == EstImag) begin
+      pair_sum_q <= 33'(mul0_p_i) + 33'(mul1_p_i);
+    end else begin
+      pair_sum_q <= 33'(mul0_p_i) - 33'(mul1_p_i);
+    end
+  end
+
+  logic signed [RSumW-1:0] r_re_sum;
+  logic signed [RSumW-1:0] r_im_sum;
+
+  assign r_re_sum = RSumW'(r_re_i) + RSumW'(pair_sum_q);
+  assign r_im_sum = RSumW'(r_im_i) + RSumW'(pair_sum_q);
 
   always_comb begin
-    r_we_o = 1'b0;
+    r_we_o = pair_valid_q;
     r_re_o = r_re_i;
     r_im_o = r_im_i;
-    if (take_real) begin
-      r_we_o = 1'b1;
-      r_re_o = r_re_i + AccW'(mul0_p_i) + AccW'(mul1_p_i);
-    end
-    if (take_imag) begin
-      r_we_o = 1'b1;
-      r_im_o = r_im_i + AccW'(mul0_p_i) - AccW'(mul1_p_i);
+    if (pair_valid_q && pair_real_q) begin
+      r_re_o = AccW'(r_re_sum);
+    end else if (pair_valid_q) begin
+      r_im_o = AccW'(r_im_sum);
     end
   end
 
@@ -634,7 +680,7 @@ module cbd_carrier #(
   assign nu_o          = loop_start_q ? '0 : nu_q;
 
   logic unused_bits;
-  assign unused_bits = ^{theta_mid[PhaseW-11:0], scaled_re[AccW-1:CordicInW],
+  assign unused_bits = ^{theta_mid_q[PhaseW-11:0], mul0_p_i[MulPW-1:32], mul1_p_i[MulPW-1:32], scaled_re[AccW-1:CordicInW],
                          scaled_im[AccW-1:CordicInW], correction[AngleW+13:PhaseW]};
 
   // MULTIPLIER REQUESTS

@@ -4,8 +4,8 @@ module cbd_timing #(
     parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
     parameter type iq_t = cbd_pkg::iq_t,
     parameter type gains_t = cbd_pkg::gains_t,
-    parameter int unsigned MulAW = 22,
-    parameter int unsigned MulBW = 25,
+    parameter int unsigned MulAW = 25,
+    parameter int unsigned MulBW = 17,
     parameter int unsigned KeptSamples = 8,  // MF samples carried from one job to the next
     localparam int unsigned MulPW = MulAW + MulBW,
     localparam int unsigned IndexW = 16,
@@ -62,7 +62,7 @@ module cbd_timing #(
   localparam int unsigned SlotW = $clog2(JobOutputs + 1);
   localparam int unsigned Taps = 6;  // w[n-3] to w[n+2]
   localparam int unsigned Stages = 5;  // three Horner steps, the 1/6 scaling and the gain
-  localparam int unsigned StageW = $clog2(2 * Stages + 1);
+  localparam int unsigned StageW = $clog2(2 * Stages + 2);
   localparam int unsigned ThirdQ16 = 10923;
   localparam int unsigned IotaW = 24;
   localparam int unsigned EtW = 16;
@@ -126,8 +126,6 @@ module cbd_timing #(
 
   // INTERPOLATION
 
-  // The on-time and midpoint passes take turns on the multipliers. Each product is registered, so
-  // a pass has two cycles from one Horner step to the next.
   typedef enum logic {
     InterpIdle,
     InterpMultiply
@@ -136,10 +134,6 @@ module cbd_timing #(
   interp_state_e              interp_state_q;
   logic          [StageW-1:0] stage_q;
   iq_t                        tap_q          [Taps];  // w[n-3] to w[n+2]
-  logic signed   [ MulAW-1:0] t_on_i_q;
-  logic signed   [ MulAW-1:0] t_on_q_q;
-  logic signed   [ MulAW-1:0] t_mid_i_q;
-  logic signed   [ MulAW-1:0] t_mid_q_q;
   iq_t                        on_q;
   iq_t                        mid_q;
   logic                       interp_done_q;
@@ -176,88 +170,85 @@ module cbd_timing #(
     return terms;
   endfunction
 
-  logic                    issue;
-  logic                    issue_second;  // midpoint pass
-  logic        [      2:0] issue_sub;
-  logic                    take;
-  logic                    take_second;
+  // The multiplier operands are registers, loaded a cycle ahead of their issue. Stage s from 1 to
+  // 10 issues Horner step (s - 1) / 2 of pass (s - 1) mod 2. Stage s from 2 to 11 takes the product
+  // issued in stage s - 2, which is the same pass as the next issue, and loads its next operands.
+  // Stages 0 and 1 load the first operands of the two passes.
+  logic                    take_second;  // midpoint pass
   logic        [      2:0] take_sub;
-  logic signed [MulAW-1:0] t_i;
-  logic signed [MulAW-1:0] t_q;
+  logic                    issue_q;
+  logic signed [  EtW-1:0] et_sat;  // et of the loop update
+  logic signed [MulAW-1:0] a_i_q;  // operands of the next issue
+  logic signed [MulAW-1:0] a_q_q;
+  logic signed [MulBW-1:0] b_i_q;
+  logic signed [MulBW-1:0] b_q_q;
+  logic signed [MulAW-1:0] horner_i_q;  // Farrow term of the next take
+  logic signed [MulAW-1:0] horner_q_q;
+  farrow_t                 terms_on_i;
+  farrow_t                 terms_on_q;
+  farrow_t                 terms_mid_i;
+  farrow_t                 terms_mid_q;
   farrow_t                 terms_i;
   farrow_t                 terms_q;
-  logic signed [MulAW-1:0] op_i;
-  logic signed [MulAW-1:0] op_q;
-  logic signed [MulBW-1:0] op_b;
+  logic                    horner_second;
+  logic        [      2:0] horner_sub;
+  logic signed [MulAW-1:0] horner_i;
+  logic signed [MulAW-1:0] horner_q;
 
-  // Stage s issues Horner step s / 2 of pass s mod 2 and takes the product issued in stage s - 1
-  assign issue        = (interp_state_q == InterpMultiply) && (stage_q < StageW'(2 * Stages));
-  assign issue_second = stage_q[0];
-  assign issue_sub    = 3'(stage_q >> 1);
-  assign take         = (interp_state_q == InterpMultiply) && (stage_q != '0);
-  assign take_second  = !stage_q[0];
-  assign take_sub     = 3'((stage_q - 1'b1) >> 1);
-  assign t_i          = issue_second ? t_mid_i_q : t_on_i_q;
-  assign t_q          = issue_second ? t_mid_q_q : t_on_q_q;
+  assign take_second   = stage_q[0];
+  assign take_sub      = 3'((stage_q - StageW'(2)) >> 1);
+
+  assign terms_on_i    = farrow_terms(tap_q[2].i, tap_q[3].i, tap_q[4].i, tap_q[5].i);
+  assign terms_on_q    = farrow_terms(tap_q[2].q, tap_q[3].q, tap_q[4].q, tap_q[5].q);
+  assign terms_mid_i   = farrow_terms(tap_q[0].i, tap_q[1].i, tap_q[2].i, tap_q[3].i);
+  assign terms_mid_q   = farrow_terms(tap_q[0].q, tap_q[1].q, tap_q[2].q, tap_q[3].q);
+
+  // The take of stage s + 1 adds c2, c1 or x6 of its own pass
+  assign horner_second = !stage_q[0];
+  assign horner_sub    = 3'((stage_q - 1'b1) >> 1);
+  assign terms_i       = horner_second ? terms_mid_i : terms_on_i;
+  assign terms_q       = horner_second ? terms_mid_q : terms_on_q;
 
   always_comb begin
-    if (issue_second) begin
-      terms_i = farrow_terms(tap_q[0].i, tap_q[1].i, tap_q[2].i, tap_q[3].i);
-      terms_q = farrow_terms(tap_q[0].q, tap_q[1].q, tap_q[2].q, tap_q[3].q);
-    end else begin
-      terms_i = farrow_terms(tap_q[2].i, tap_q[3].i, tap_q[4].i, tap_q[5].i);
-      terms_q = farrow_terms(tap_q[2].q, tap_q[3].q, tap_q[4].q, tap_q[5].q);
-    end
-
-    case (issue_sub)
+    case (horner_sub)
       3'd0: begin
-        op_i = terms_i.c3;
-        op_q = terms_q.c3;
-        op_b = MulBW'(mu);
+        horner_i = terms_i.c2;
+        horner_q = terms_q.c2;
       end
       3'd1: begin
-        op_i = t_i + terms_i.c2;
-        op_q = t_q + terms_q.c2;
-        op_b = MulBW'(mu);
-      end
-      3'd2: begin
-        op_i = t_i + terms_i.c1;
-        op_q = t_q + terms_q.c1;
-        op_b = MulBW'(mu);
-      end
-      3'd3: begin
-        op_i = t_i + terms_i.x6;
-        op_q = t_q + terms_q.x6;
-        op_b = MulBW'(ThirdQ16);
+        horner_i = terms_i.c1;
+        horner_q = terms_q.c1;
       end
       default: begin
-        op_i = t_i;
-        op_q = t_q;
-        op_b = MulBW'(gain_i);
+        horner_i = terms_i.x6;
+        horner_q = terms_q.x6;
       end
     endcase
   end
-
-  // Product of a Horner step or of the 1/6 scaling, by the rule of the step
-  logic signed [MulAW-1:0] next_i;
-  logic signed [MulAW-1:0] next_q;
-
-  assign next_i = (take_sub == 3'd3) ? MulAW'(round16_sat(mul0_p_i)) : MulAW'(mul0_p_i >>> 16);
-  assign next_q = (take_sub == 3'd3) ? MulAW'(round16_sat(mul1_p_i)) : MulAW'(mul1_p_i >>> 16);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interp_state_q <= InterpIdle;
       stage_q        <= '0;
-      t_on_i_q       <= '0;
-      t_on_q_q       <= '0;
-      t_mid_i_q      <= '0;
-      t_mid_q_q      <= '0;
+      issue_q        <= 1'b0;
+      a_i_q          <= '0;
+      a_q_q          <= '0;
+      b_i_q          <= '0;
+      b_q_q          <= '0;
+      horner_i_q     <= '0;
+      horner_q_q     <= '0;
       on_q           <= '0;
       mid_q          <= '0;
       interp_done_q  <= 1'b0;
     end else begin
       interp_done_q <= 1'b0;
+      issue_q       <= 1'b0;
+      if (update_start_i) begin
+        a_i_q <= MulAW'(et_sat);
+        a_q_q <= MulAW'(et_sat);
+        b_i_q <= MulBW'(gains_i.ki);
+        b_q_q <= MulBW'(gains_i.kp);
+      end
       case (interp_state_q)
         InterpIdle: begin
           if (interp_start_i) begin
@@ -267,24 +258,40 @@ module cbd_timing #(
         end
         default: begin
           stage_q <= stage_q + 1'b1;
-          if (take && take_sub == 3'd4) begin
-            if (take_second) begin
-              mid_q.i <= round16_sat(mul0_p_i);
-              mid_q.q <= round16_sat(mul1_p_i);
-            end else begin
-              on_q.i <= round16_sat(mul0_p_i);
-              on_q.q <= round16_sat(mul1_p_i);
-            end
-          end else if (take && take_second) begin
-            t_mid_i_q <= next_i;
-            t_mid_q_q <= next_q;
-          end else if (take) begin
-            t_on_i_q <= next_i;
-            t_on_q_q <= next_q;
+          issue_q <= (stage_q < StageW'(2 * Stages));
+          horner_i_q <= horner_i;
+          horner_q_q <= horner_q;
+          if (stage_q == '0) begin
+            a_i_q <= terms_on_i.c3;
+            a_q_q <= terms_on_q.c3;
+            b_i_q <= MulBW'(mu);
+            b_q_q <= MulBW'(mu);
+          end else if (stage_q == StageW'(1)) begin
+            a_i_q <= terms_mid_i.c3;
+            a_q_q <= terms_mid_q.c3;
+          end else if (take_sub < 3'd3) begin
+            a_i_q <= MulAW'(mul0_p_i >>> 16) + horner_i_q;
+            a_q_q <= MulAW'(mul1_p_i >>> 16) + horner_q_q;
+            b_i_q <= (take_sub == 3'd2) ? MulBW'(ThirdQ16) : MulBW'(mu);
+            b_q_q <= (take_sub == 3'd2) ? MulBW'(ThirdQ16) : MulBW'(mu);
+          end else if (take_sub == 3'd3) begin
+            a_i_q <= MulAW'(gain_i);
+            a_q_q <= MulAW'(gain_i);
+            b_i_q <= MulBW'(round16_sat(mul0_p_i));
+            b_q_q <= MulBW'(round16_sat(mul1_p_i));
+          end else if (take_second) begin
+            mid_q.i <= round16_sat(mul0_p_i);
+            mid_q.q <= round16_sat(mul1_p_i);
+          end else begin
+            on_q.i <= round16_sat(mul0_p_i);
+            on_q.q <= round16_sat(mul1_p_i);
           end
+          // The midpoint value lands a cycle after done, two cycles before the carrier reads it
           if (stage_q == StageW'(2 * Stages)) begin
+            interp_done_q <= 1'b1;
+          end
+          if (stage_q == StageW'(2 * Stages + 1)) begin
             interp_state_q <= InterpIdle;
-            interp_done_q  <= 1'b1;
           end
         end
       endcase
@@ -308,7 +315,8 @@ module cbd_timing #(
 
   logic                    update_busy_q;  // gains times et on the multipliers
   logic                    update_take_q;  // products ready
-  logic signed [  EtW-1:0] et_q;
+  logic                    update_sum_q;  // iota and the rest of the tau sum ready
+  logic        [     31:0] tau_part_q;
   logic                    update_done_q;
   logic        [     31:0] tau_q;
   logic signed [IotaW-1:0] iota_q;
@@ -333,14 +341,29 @@ module cbd_timing #(
   assign term_q = quadrature ? zero_crossing(q_term_i, uq_prev_neg_i, uq_neg_i) : '0;
   assign et_sum = et_zero_i ? '0 : term_i + term_q;
 
-  logic signed [MulPW-1:0] integral_step;
-  logic signed [MulPW-1:0] proportional_step;
-  logic signed [  IotaW:0] iota_sum;
+  always_comb begin
+    if (et_sum > (EtW + 2)'(2 ** (EtW - 1) - 1)) begin
+      et_sat = EtW'(2 ** (EtW - 1) - 1);
+    end else if (et_sum < -(EtW + 2)'(2 ** (EtW - 1))) begin
+      et_sat = EtW'(-(2 ** (EtW - 1)));
+    end else begin
+      et_sat = et_sum[EtW-1:0];
+    end
+  end
+
+  logic signed [32:0] integral_step;
+  logic signed [32:0] proportional_step;
+  logic signed [IotaW:0] iota_sum;
   logic signed [IotaW-1:0] iota_next;
 
-  // et * Kit and et * Kpt fit in 32 bits before the shifts
-  assign integral_step = (mul0_p_i + (MulPW'(1) <<< 15)) >>> 16;
-  assign proportional_step = tracking_i ? (mul1_p_i >>> 10) : (mul1_p_i >>> 8);
+  // et * Kit and et * Kpt fit in 33 bits, so the rounding and the shifts work on those alone
+  logic signed [32:0] integral_product;
+  logic signed [32:0] proportional_product;
+
+  assign integral_product = mul0_p_i[32:0];
+  assign proportional_product = mul1_p_i[32:0];
+  assign integral_step = (integral_product + 33'sd32768) >>> 16;
+  assign proportional_step = tracking_i ? (proportional_product >>> 10) : (proportional_product >>> 8);
   assign iota_sum = (IotaW + 1)'(iota_i) + (IotaW + 1)'(integral_step);
 
   // The integrator stays at zero until the UW is found
@@ -360,28 +383,25 @@ module cbd_timing #(
     if (!rst_ni) begin
       update_busy_q <= 1'b0;
       update_take_q <= 1'b0;
-      et_q          <= '0;
+      update_sum_q  <= 1'b0;
+      tau_part_q    <= '0;
       update_done_q <= 1'b0;
       tau_q         <= '0;
       iota_q        <= '0;
     end else begin
       update_done_q <= 1'b0;
       update_take_q <= update_busy_q;
+      update_sum_q  <= update_take_q;
       if (update_start_i) begin
         update_busy_q <= 1'b1;
-        if (et_sum > (EtW + 2)'(2 ** (EtW - 1) - 1)) begin
-          et_q <= EtW'(2 ** (EtW - 1) - 1);
-        end else if (et_sum < -(EtW + 2)'(2 ** (EtW - 1))) begin
-          et_q <= EtW'(-(2 ** (EtW - 1)));
-        end else begin
-          et_q <= et_sum[EtW-1:0];
-        end
       end else if (update_busy_q) begin
         update_busy_q <= 1'b0;
       end else if (update_take_q) begin
+        iota_q     <= iota_next;
+        tau_part_q <= tau_i + 32'h0004_0000 + 32'(proportional_step);
+      end else if (update_sum_q) begin
         update_done_q <= 1'b1;
-        iota_q        <= iota_next;
-        tau_q         <= tau_i + 32'h0004_0000 + 32'(proportional_step) + 32'(iota_next);
+        tau_q         <= tau_part_q + 32'(iota_q);
       end
     end
   end
@@ -391,38 +411,28 @@ module cbd_timing #(
   assign iota_o        = iota_q;
 
   logic unused_bits;
-  assign unused_bits = ^{integral_step[MulPW-1:IotaW+1], proportional_step[MulPW-1:32]};
+  assign unused_bits = ^{integral_step[32:IotaW+1], proportional_step[32], mul0_p_i[MulPW-1:33],
+                         mul1_p_i[MulPW-1:33], terms_i.c3, terms_q.c3};
 
   // MULTIPLIER REQUESTS
 
-  always_comb begin
-    mul_req_o = 1'b0;
-    mul0_a_o  = op_i;
-    mul0_b_o  = op_b;
-    mul1_a_o  = op_q;
-    mul1_b_o  = op_b;
-    if (issue) begin
-      mul_req_o = 1'b1;
-    end else if (update_busy_q) begin
-      mul_req_o = 1'b1;
-      mul0_a_o  = MulAW'(et_q);
-      mul0_b_o  = MulBW'(gains_i.ki);
-      mul1_a_o  = MulAW'(et_q);
-      mul1_b_o  = MulBW'(gains_i.kp);
-    end
-  end
+  assign mul_req_o = issue_q || update_busy_q;
+  assign mul0_a_o = a_i_q;
+  assign mul0_b_o = b_i_q;
+  assign mul1_a_o = a_q_q;
+  assign mul1_b_o = b_q_q;
 
   // ASSERTIONS
 
 `ifndef SYNTHESIS
   interp_start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   interp_start_i |-> interp_state_q == InterpIdle && !update_busy_q && !update_take_q)
+                   interp_start_i |-> interp_state_q == InterpIdle && !update_busy_q && !update_take_q && !update_sum_q)
   else $error("cbd_timing: interpolation started while busy");
 
   update_start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   update_start_i |-> interp_state_q == InterpIdle && !update_busy_q && !update_take_q)
+                   update_start_i |-> interp_state_q == InterpIdle && !update_busy_q && !update_take_q && !update_sum_q)
   else $error("cbd_timing: loop update started while busy");
 
   job_samples_bounded_a :

@@ -6,6 +6,7 @@ rtl/cbd_cordic.sv
 rtl/cbd_matched_filter.sv
 rtl/cbd_timing.sv
 rtl/cbd_carrier.sv
+rtl/cbd_back_datapath.sv
 rtl/cbd_back.sv
 dv/unit/back/cbd_back_model_pkg.sv
 dv/unit/back/tb_cbd_back.sv
