@@ -34,7 +34,7 @@ Unit                   Job                                                      
 ``cbd_idle_ctrl``      clock gates and RAM enables of the idle pipeline                flops
 =====================  ==============================================================  =========================================
 
-``cbd_back`` is split into ``cbd_matched_filter``, ``cbd_timing`` and ``cbd_carrier``. Shared arithmetic sits in ``cbd_cordic``, ``cbd_divider`` and ``cbd_log2``.
+``cbd_back`` keeps the context state, the state RAM and the job sequence. Its loop datapath ``cbd_back_datapath`` holds ``cbd_matched_filter``, ``cbd_timing``, ``cbd_carrier`` and the two multipliers they share. Shared arithmetic sits in ``cbd_cordic``, ``cbd_divider`` and ``cbd_log2``.
 
 Every unit takes ``cbd_pkg::cfg_t`` and the token, request and response structs of ``cbd_pkg`` as type parameters. The shipped builds differ only in ``enable_qpsk`` and ``enable_esn0``, chosen by the defines ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``.
 
@@ -440,7 +440,7 @@ cycles per input sample, 32 contexts               344          336
 speed with all 32 backlogged                       2.42x        2.48x
 =================================================  ===========  ===========
 
-The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 709 cycles at 4,800 baud (three per burst) and 669 at 2,400. The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
+The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
 With confirmation the backlog at allocation is the four-frame window, the guard and C frames: 2,176 samples (28.3 ms) at 4,800 baud and 2,944 samples (38.3 ms) at 2,400. At 2.42 and 2.48 times real time it is cleared within 20 ms and 26 ms, inside the 40 ms target.
 
