@@ -33,7 +33,7 @@ HEADER = """\
 # builds or its line is gone. Disposition is empty, "waived: reason" (two rows at most) or
 # "equivalent: proof".
 """
-COPIED = ["Makefile", "rtl", "dv", "tools", "scripts", "include", "formal"]
+COPIED = ["Makefile", "rtl", "dv", "tools", "scripts", "include", "formal", "syn"]
 DEFINE_SETS = [[], ["+define+CBD_NO_QPSK"], ["+define+CBD_NO_ESN0"], ["+define+CBD_NO_QPSK", "+define+CBD_NO_ESN0"]]
 
 # OPERATORS
