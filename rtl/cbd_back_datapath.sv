@@ -121,11 +121,27 @@ module cbd_back_datapath #(
   logic signed [MulPW-1:0] mul0_p_q;
   logic signed [MulPW-1:0] mul1_p_q;
 
-  // The subunits take turns, so the operands are simply gated and merged
-  assign mul0_a = (mf_req ? mf_a0 : '0) | (tim_req ? tim_a0 : '0) | (car_req ? car_a0 : '0);
-  assign mul0_b = (mf_req ? mf_b0 : '0) | (tim_req ? tim_b0 : '0) | (car_req ? car_b0 : '0);
-  assign mul1_a = (mf_req ? mf_a1 : '0) | (tim_req ? tim_a1 : '0) | (car_req ? car_a1 : '0);
-  assign mul1_b = (mf_req ? mf_b1 : '0) | (tim_req ? tim_b1 : '0) | (car_req ? car_b1 : '0);
+  // The subunits take turns. Timing and carrier requests come from flops and select the operands,
+  // while the matched filter gets the multipliers otherwise and takes a product only when it may
+  // advance, which keeps its hold off this path.
+  always_comb begin
+    if (car_req) begin
+      mul0_a = car_a0;
+      mul0_b = car_b0;
+      mul1_a = car_a1;
+      mul1_b = car_b1;
+    end else if (tim_req) begin
+      mul0_a = tim_a0;
+      mul0_b = tim_b0;
+      mul1_a = tim_a1;
+      mul1_b = tim_b1;
+    end else begin
+      mul0_a = mf_a0;
+      mul0_b = mf_b0;
+      mul1_a = mf_a1;
+      mul1_b = mf_b1;
+    end
+  end
   assign mul0_p = MulPW'(mul0_a) * MulPW'(mul0_b);
   assign mul1_p = MulPW'(mul1_a) * MulPW'(mul1_b);
 

@@ -81,7 +81,6 @@ module cbd_carrier #(
 
   localparam int unsigned Window = 32;  // symbols of the frequency estimate
   localparam int unsigned PhaseSymbols = 8;
-  localparam int unsigned EcW = 16;
   localparam int unsigned CordicInW = 24;
   localparam int unsigned CordicWorkW = 27;
   localparam int unsigned AngleW = 20;
@@ -165,7 +164,6 @@ module cbd_carrier #(
   logic                     ui_neg_q;
   logic                     uq_neg_q;
   logic signed [   MfW+1:0] error_q;  // detector output before the 181/256 scaling
-  logic signed [   EcW-1:0] ec_q;
   logic        [PhaseW-1:0] theta_q;
   logic signed [      31:0] nu_q;
   logic        [PhaseW-1:0] theta_mid_q;
@@ -265,7 +263,6 @@ module cbd_carrier #(
       ui_neg_q     <= 1'b0;
       uq_neg_q     <= 1'b0;
       error_q      <= '0;
-      ec_q         <= '0;
       theta_q      <= '0;
       nu_q         <= '0;
       step_done_q  <= 1'b0;
@@ -308,7 +305,6 @@ module cbd_carrier #(
           step_state_q <= StepScale;
         end
         StepScale: begin
-          ec_q         <= sat16(ec_wide);
           step_state_q <= StepLoop;
         end
         StepLoop: begin
@@ -341,7 +337,7 @@ module cbd_carrier #(
     EstReal,
     EstImag,
     EstLast,   // imaginary product of the last lag
-    EstDrain,  // its sum into R
+    EstDrain,  // low half of its sum into R, the high half lands in EstShift
     EstShift
   } est_state_e;
 
@@ -438,20 +434,51 @@ module cbd_carrier #(
     end
   end
 
-  logic signed [RSumW-1:0] r_re_sum;
-  logic signed [RSumW-1:0] r_im_sum;
+  // A pair sum goes into R in two halves on consecutive cycles, the low half first with its carry
+  localparam int unsigned LowW = 21;
+  localparam int unsigned HighW = RSumW - LowW;
 
-  assign r_re_sum = RSumW'(r_re_i) + RSumW'(pair_sum_q);
-  assign r_im_sum = RSumW'(r_im_i) + RSumW'(pair_sum_q);
+  logic                    high_valid_q;
+  logic                    high_real_q;
+  logic                    carry_q;
+  logic signed [HighW-1:0] high_add_q;
+  logic        [   LowW:0] low_re_sum;
+  logic        [   LowW:0] low_im_sum;
+  logic signed [HighW-1:0] high_re_sum;
+  logic signed [HighW-1:0] high_im_sum;
+
+  assign low_re_sum  = {1'b0, r_re_i[LowW-1:0]} + {1'b0, pair_sum_q[LowW-1:0]};
+  assign low_im_sum  = {1'b0, r_im_i[LowW-1:0]} + {1'b0, pair_sum_q[LowW-1:0]};
+  assign high_re_sum = r_re_i[RSumW-1:LowW] + high_add_q + HighW'(carry_q);
+  assign high_im_sum = r_im_i[RSumW-1:LowW] + high_add_q + HighW'(carry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_valid_q <= 1'b0;
+      high_real_q  <= 1'b0;
+      carry_q      <= 1'b0;
+      high_add_q   <= '0;
+    end else begin
+      high_valid_q <= pair_valid_q;
+      high_real_q  <= pair_real_q;
+      carry_q      <= pair_real_q ? low_re_sum[LowW] : low_im_sum[LowW];
+      high_add_q   <= HighW'(pair_sum_q >>> LowW);
+    end
+  end
 
   always_comb begin
-    r_we_o = pair_valid_q;
+    r_we_o = pair_valid_q || high_valid_q;
     r_re_o = r_re_i;
     r_im_o = r_im_i;
     if (pair_valid_q && pair_real_q) begin
-      r_re_o = AccW'(r_re_sum);
+      r_re_o[LowW-1:0] = low_re_sum[LowW-1:0];
     end else if (pair_valid_q) begin
-      r_im_o = AccW'(r_im_sum);
+      r_im_o[LowW-1:0] = low_im_sum[LowW-1:0];
+    end
+    if (high_valid_q && high_real_q) begin
+      r_re_o[AccW-1:LowW] = (AccW - LowW)'(high_re_sum);
+    end else if (high_valid_q) begin
+      r_im_o[AccW-1:LowW] = (AccW - LowW)'(high_im_sum);
     end
   end
 
@@ -685,61 +712,91 @@ module cbd_carrier #(
 
   // MULTIPLIER REQUESTS
 
-  always_comb begin
-    mul_req_o = 1'b0;
-    mul0_a_o  = MulAW'(on_i.i);
-    mul0_b_o  = MulBW'(cos_on_q);
-    mul1_a_o  = MulAW'(on_i.q);
-    mul1_b_o  = MulBW'(sin_on_q);
-    case (step_state_q)
-      StepOnI: begin
-        mul_req_o = 1'b1;
-      end
-      StepOnQ: begin
-        mul_req_o = 1'b1;
-        mul0_a_o  = MulAW'(on_i.q);
-        mul0_b_o  = MulBW'(cos_on_q);
-        mul1_a_o  = MulAW'(on_i.i);
-        mul1_b_o  = MulBW'(sin_on_q);
-      end
-      StepMidI: begin
-        mul_req_o = 1'b1;
-        mul0_a_o  = MulAW'(mid_i.i);
-        mul0_b_o  = MulBW'(cos_mid_q);
-        mul1_a_o  = MulAW'(mid_i.q);
-        mul1_b_o  = MulBW'(sin_mid_q);
-      end
-      StepMidQ: begin
-        mul_req_o = 1'b1;
-        mul0_a_o  = MulAW'(mid_i.q);
-        mul0_b_o  = MulBW'(cos_mid_q);
-        mul1_a_o  = MulAW'(mid_i.i);
-        mul1_b_o  = MulBW'(sin_mid_q);
-      end
-      StepLoop: begin
-        mul_req_o = 1'b1;
-        mul0_a_o  = MulAW'(ec_q);
-        mul0_b_o  = MulBW'(gains_i.ki);
-        mul1_a_o  = MulAW'(ec_q);
-        mul1_b_o  = MulBW'(gains_i.kp);
-      end
-      default: begin
-        if (est_state_q == EstReal) begin
-          mul_req_o = 1'b1;
-          mul0_a_o  = MulAW'(v_q.i);
-          mul0_b_o  = MulBW'(past.i);
-          mul1_a_o  = MulAW'(v_q.q);
-          mul1_b_o  = MulBW'(past.q);
-        end else if (est_state_q == EstImag) begin
-          mul_req_o = 1'b1;
-          mul0_a_o  = MulAW'(v_q.q);
-          mul0_b_o  = MulBW'(past.i);
-          mul1_a_o  = MulAW'(v_q.i);
-          mul1_b_o  = MulBW'(past.q);
+  // The operands are registers, loaded in the state before the one that issues them
+  logic                    req_q;
+  logic signed [MulAW-1:0] a0_q;
+  logic signed [MulBW-1:0] b0_q;
+  logic signed [MulAW-1:0] a1_q;
+  logic signed [MulBW-1:0] b1_q;
+  iq_t                     next_past;
+
+  assign next_past = recent_i[lag_q+1'b1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= 1'b0;
+      a0_q  <= '0;
+      b0_q  <= '0;
+      a1_q  <= '0;
+      b1_q  <= '0;
+    end else begin
+      req_q <= 1'b0;
+      case (step_state_q)
+        StepIdle: begin
+          if (step_start_i) begin
+            req_q <= 1'b1;
+            a0_q  <= MulAW'(on_i.i);
+            b0_q  <= MulBW'(sine(theta_i[PhaseW-1-:10] + 10'd256));
+            a1_q  <= MulAW'(on_i.q);
+            b1_q  <= MulBW'(sine(theta_i[PhaseW-1-:10]));
+          end else if (est_state_q == EstIdle && in_freq && freq_offset >= (IndexW - 2)'(Lags)) begin
+            req_q <= 1'b1;
+            a0_q  <= MulAW'(w_i.i);
+            b0_q  <= MulBW'(recent_i[0].i);
+            a1_q  <= MulAW'(w_i.q);
+            b1_q  <= MulBW'(recent_i[0].q);
+          end else if (est_state_q == EstReal) begin
+            req_q <= 1'b1;
+            a0_q  <= MulAW'(v_q.q);
+            b0_q  <= MulBW'(past.i);
+            a1_q  <= MulAW'(v_q.i);
+            b1_q  <= MulBW'(past.q);
+          end else if (est_state_q == EstImag && lag_q != LagW'(Lags - 1)) begin
+            req_q <= 1'b1;
+            a0_q  <= MulAW'(v_q.i);
+            b0_q  <= MulBW'(next_past.i);
+            a1_q  <= MulAW'(v_q.q);
+            b1_q  <= MulBW'(next_past.q);
+          end
         end
-      end
-    endcase
+        StepOnI: begin
+          req_q <= 1'b1;
+          a0_q  <= MulAW'(on_i.q);
+          b0_q  <= MulBW'(cos_on_q);
+          a1_q  <= MulAW'(on_i.i);
+          b1_q  <= MulBW'(sin_on_q);
+        end
+        StepOnQ: begin
+          req_q <= 1'b1;
+          a0_q  <= MulAW'(mid_i.i);
+          b0_q  <= MulBW'(cos_mid_q);
+          a1_q  <= MulAW'(mid_i.q);
+          b1_q  <= MulBW'(sin_mid_q);
+        end
+        StepMidI: begin
+          req_q <= 1'b1;
+          a0_q  <= MulAW'(mid_i.q);
+          b0_q  <= MulBW'(cos_mid_q);
+          a1_q  <= MulAW'(mid_i.i);
+          b1_q  <= MulBW'(sin_mid_q);
+        end
+        StepScale: begin
+          req_q <= 1'b1;
+          a0_q  <= MulAW'(sat16(ec_wide));
+          b0_q  <= MulBW'(gains_i.ki);
+          a1_q  <= MulAW'(sat16(ec_wide));
+          b1_q  <= MulBW'(gains_i.kp);
+        end
+        default: ;
+      endcase
+    end
   end
+
+  assign mul_req_o = req_q;
+  assign mul0_a_o  = a0_q;
+  assign mul0_b_o  = b0_q;
+  assign mul1_a_o  = a1_q;
+  assign mul1_b_o  = b1_q;
 
   // ASSERTIONS
 

@@ -65,6 +65,8 @@ module cbd_timing #(
   localparam int unsigned StageW = $clog2(2 * Stages + 2);
   localparam int unsigned ThirdQ16 = 10923;
   localparam int unsigned IotaW = 24;
+  localparam int unsigned TermW = 20;  // c2, c1 and x6 stay within 12 times a sample
+  localparam int unsigned Terms = 6;
   localparam int unsigned EtW = 16;
 
   // HELPERS
@@ -174,69 +176,40 @@ module cbd_timing #(
   // 10 issues Horner step (s - 1) / 2 of pass (s - 1) mod 2. Stage s from 2 to 11 takes the product
   // issued in stage s - 2, which is the same pass as the next issue, and loads its next operands.
   // Stages 0 and 1 load the first operands of the two passes.
-  logic                    take_second;  // midpoint pass
-  logic        [      2:0] take_sub;
-  logic                    issue_q;
-  logic signed [  EtW-1:0] et_sat;  // et of the loop update
+  logic take_second;  // midpoint pass
+  logic [2:0] take_sub;
+  logic issue_q;
+  logic signed [EtW-1:0] et_sat;  // et of the loop update
   logic signed [MulAW-1:0] a_i_q;  // operands of the next issue
   logic signed [MulAW-1:0] a_q_q;
   logic signed [MulBW-1:0] b_i_q;
   logic signed [MulBW-1:0] b_q_q;
-  logic signed [MulAW-1:0] horner_i_q;  // Farrow term of the next take
-  logic signed [MulAW-1:0] horner_q_q;
-  farrow_t                 terms_on_i;
-  farrow_t                 terms_on_q;
-  farrow_t                 terms_mid_i;
-  farrow_t                 terms_mid_q;
-  farrow_t                 terms_i;
-  farrow_t                 terms_q;
-  logic                    horner_second;
-  logic        [      2:0] horner_sub;
-  logic signed [MulAW-1:0] horner_i;
-  logic signed [MulAW-1:0] horner_q;
+  logic signed [TermW-1:0] queue_i_q[Terms];  // c2, c1 and x6 of both passes in take order
+  logic signed [TermW-1:0] queue_q_q[Terms];
+  farrow_t terms_on_i;
+  farrow_t terms_on_q;
+  farrow_t terms_mid_i;
+  farrow_t terms_mid_q;
 
-  assign take_second   = stage_q[0];
-  assign take_sub      = 3'((stage_q - StageW'(2)) >> 1);
+  assign take_second = stage_q[0];
+  assign take_sub    = 3'((stage_q - StageW'(2)) >> 1);
 
-  assign terms_on_i    = farrow_terms(tap_q[2].i, tap_q[3].i, tap_q[4].i, tap_q[5].i);
-  assign terms_on_q    = farrow_terms(tap_q[2].q, tap_q[3].q, tap_q[4].q, tap_q[5].q);
-  assign terms_mid_i   = farrow_terms(tap_q[0].i, tap_q[1].i, tap_q[2].i, tap_q[3].i);
-  assign terms_mid_q   = farrow_terms(tap_q[0].q, tap_q[1].q, tap_q[2].q, tap_q[3].q);
-
-  // The take of stage s + 1 adds c2, c1 or x6 of its own pass
-  assign horner_second = !stage_q[0];
-  assign horner_sub    = 3'((stage_q - 1'b1) >> 1);
-  assign terms_i       = horner_second ? terms_mid_i : terms_on_i;
-  assign terms_q       = horner_second ? terms_mid_q : terms_on_q;
-
-  always_comb begin
-    case (horner_sub)
-      3'd0: begin
-        horner_i = terms_i.c2;
-        horner_q = terms_q.c2;
-      end
-      3'd1: begin
-        horner_i = terms_i.c1;
-        horner_q = terms_q.c1;
-      end
-      default: begin
-        horner_i = terms_i.x6;
-        horner_q = terms_q.x6;
-      end
-    endcase
-  end
+  assign terms_on_i  = farrow_terms(tap_q[2].i, tap_q[3].i, tap_q[4].i, tap_q[5].i);
+  assign terms_on_q  = farrow_terms(tap_q[2].q, tap_q[3].q, tap_q[4].q, tap_q[5].q);
+  assign terms_mid_i = farrow_terms(tap_q[0].i, tap_q[1].i, tap_q[2].i, tap_q[3].i);
+  assign terms_mid_q = farrow_terms(tap_q[0].q, tap_q[1].q, tap_q[2].q, tap_q[3].q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interp_state_q <= InterpIdle;
       stage_q        <= '0;
       issue_q        <= 1'b0;
+      queue_i_q      <= '{default: '0};
+      queue_q_q      <= '{default: '0};
       a_i_q          <= '0;
       a_q_q          <= '0;
       b_i_q          <= '0;
       b_q_q          <= '0;
-      horner_i_q     <= '0;
-      horner_q_q     <= '0;
       on_q           <= '0;
       mid_q          <= '0;
       interp_done_q  <= 1'b0;
@@ -259,9 +232,23 @@ module cbd_timing #(
         default: begin
           stage_q <= stage_q + 1'b1;
           issue_q <= (stage_q < StageW'(2 * Stages));
-          horner_i_q <= horner_i;
-          horner_q_q <= horner_q;
           if (stage_q == '0) begin
+            queue_i_q <= '{
+                TermW'(terms_on_i.c2),
+                TermW'(terms_mid_i.c2),
+                TermW'(terms_on_i.c1),
+                TermW'(terms_mid_i.c1),
+                TermW'(terms_on_i.x6),
+                TermW'(terms_mid_i.x6)
+            };
+            queue_q_q <= '{
+                TermW'(terms_on_q.c2),
+                TermW'(terms_mid_q.c2),
+                TermW'(terms_on_q.c1),
+                TermW'(terms_mid_q.c1),
+                TermW'(terms_on_q.x6),
+                TermW'(terms_mid_q.x6)
+            };
             a_i_q <= terms_on_i.c3;
             a_q_q <= terms_on_q.c3;
             b_i_q <= MulBW'(mu);
@@ -270,8 +257,12 @@ module cbd_timing #(
             a_i_q <= terms_mid_i.c3;
             a_q_q <= terms_mid_q.c3;
           end else if (take_sub < 3'd3) begin
-            a_i_q <= MulAW'(mul0_p_i >>> 16) + horner_i_q;
-            a_q_q <= MulAW'(mul1_p_i >>> 16) + horner_q_q;
+            a_i_q <= MulAW'(mul0_p_i >>> 16) + MulAW'(queue_i_q[0]);
+            a_q_q <= MulAW'(mul1_p_i >>> 16) + MulAW'(queue_q_q[0]);
+            for (int term = 0; term < Terms - 1; term++) begin
+              queue_i_q[term] <= queue_i_q[term+1];
+              queue_q_q[term] <= queue_q_q[term+1];
+            end
             b_i_q <= (take_sub == 3'd2) ? MulBW'(ThirdQ16) : MulBW'(mu);
             b_q_q <= (take_sub == 3'd2) ? MulBW'(ThirdQ16) : MulBW'(mu);
           end else if (take_sub == 3'd3) begin
@@ -412,7 +403,7 @@ module cbd_timing #(
 
   logic unused_bits;
   assign unused_bits = ^{integral_step[32:IotaW+1], proportional_step[32], mul0_p_i[MulPW-1:33],
-                         mul1_p_i[MulPW-1:33], terms_i.c3, terms_q.c3};
+                         mul1_p_i[MulPW-1:33]};
 
   // MULTIPLIER REQUESTS
 
