@@ -34,7 +34,7 @@ Unit                   Job                                                      
 ``cbd_idle_ctrl``      clock gates and RAM enables of the idle pipeline                flops
 =====================  ==============================================================  =========================================
 
-``cbd_back`` keeps the context state, the state RAM and the job sequence. Its loop datapath ``cbd_back_datapath`` holds ``cbd_matched_filter``, ``cbd_timing``, ``cbd_carrier`` and the two multipliers they share. Shared arithmetic sits in ``cbd_cordic``, ``cbd_divider`` and ``cbd_log2``.
+``cbd_back`` keeps the context state, the state RAM and the job sequence. Its loop datapath ``cbd_back_datapath`` holds ``cbd_matched_filter``, ``cbd_timing``, ``cbd_carrier`` and the two multipliers they share, and ``cbd_carrier_estimate`` forms the frequency, phase and amplitude estimates at the end of a job for ``cbd_carrier``. Shared arithmetic sits in ``cbd_cordic``, ``cbd_divider`` and ``cbd_log2``.
 
 Every unit takes ``cbd_pkg::cfg_t`` and the token, request and response structs of ``cbd_pkg`` as type parameters. The shipped builds differ only in ``enable_qpsk`` and ``enable_esn0``, chosen by the defines ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``.
 

@@ -21,7 +21,7 @@ UNITS = {
     "scheduler": ("test-scheduler", ["cbd_scheduler"]),
     "front": ("mutant-test-front", ["cbd_front", "cbd_front_lane"]),
     "back": ("mutant-test-back", ["cbd_back", "cbd_back_datapath", "cbd_matched_filter", "cbd_timing", "cbd_carrier",
-                                  "cbd_cordic"]),
+                                  "cbd_carrier_estimate", "cbd_cordic"]),
     "frame_sync": ("test-frame-sync", ["cbd_frame_sync", "cbd_esn0", "cbd_log2"]),
     "record": ("test-record", ["cbd_record_out"]),
     "idle": ("test-scheduler", ["cbd_idle_ctrl"]),

@@ -5,6 +5,7 @@ rtl/cbd_divider.sv
 rtl/cbd_cordic.sv
 rtl/cbd_matched_filter.sv
 rtl/cbd_timing.sv
+rtl/cbd_carrier_estimate.sv
 rtl/cbd_carrier.sv
 rtl/cbd_back_datapath.sv
 rtl/cbd_back.sv
