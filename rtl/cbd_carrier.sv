@@ -4,8 +4,8 @@ module cbd_carrier #(
     parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg,
     parameter type iq_t = cbd_pkg::iq_t,
     parameter type gains_t = cbd_pkg::gains_t,
-    parameter int unsigned MulAW = 22,
-    parameter int unsigned MulBW = 25,
+    parameter int unsigned MulAW = 25,
+    parameter int unsigned MulBW = 17,
     parameter int unsigned Lags = 16,  // M of the frequency estimate
     localparam int unsigned MulPW = MulAW + MulBW,
     localparam int unsigned IndexW = 16,
@@ -30,6 +30,10 @@ module cbd_carrier #(
     input logic step_start_i,
     input iq_t on_i,
     input iq_t mid_i,
+    input logic ec_zero_i,  // first OQPSK step
+    input logic ui_prev_neg_i,
+    input logic uq_prev_neg_i,  // uQ(k-2) for OQPSK
+    input logic signed [MfW-1:0] dq_prev_i,
     output logic step_done_o,
     output iq_t d_o,  // derotated on-time value
     output iq_t md_o,  // derotated midpoint value
@@ -77,14 +81,11 @@ module cbd_carrier #(
 
   localparam int unsigned Window = 32;  // symbols of the frequency estimate
   localparam int unsigned PhaseSymbols = 8;
-  localparam int unsigned EcW = 16;
-  localparam int unsigned CordicInW = 24;
-  localparam int unsigned CordicWorkW = 27;
-  localparam int unsigned AngleW = 20;
-  localparam int unsigned FitW = 23;  // R is scaled into this signed width
   localparam int unsigned LagW = $clog2(Lags);
-  localparam logic [31:0] GainNumerator = 32'd3536390726;
-  localparam int unsigned ScaleK = 7710;  // 4,800 baud, half of it at 2,400
+  localparam int unsigned OqpskTransition = 1830;  // c_trans
+  // R is a sum of 512 products of 16-bit values and stays within 41 bits, so the 64-bit accumulators
+  // are added in that width
+  localparam int unsigned RSumW = 41;
 
   // HELPERS
 
@@ -109,17 +110,6 @@ module cbd_carrier #(
     endcase
   endfunction
 
-  // Smallest signed width that holds the value
-  function automatic logic [6:0] signed_width(logic signed [AccW-1:0] value);
-    logic [6:0] width;
-    width = 7'd1;
-    for (int bit_index = 0; bit_index < AccW - 1; bit_index++) begin
-      if (value[bit_index] != value[AccW-1]) begin
-        width = 7'(bit_index + 2);
-      end
-    end
-    return width;
-  endfunction
 
   logic fast;
   logic quadrature;
@@ -132,14 +122,19 @@ module cbd_carrier #(
 
   // STEP
 
-  typedef enum logic [2:0] {
+  // Products are registered, so each state takes the product asked for in the state before
+  typedef enum logic [3:0] {
     StepIdle,
     StepOnI,
     StepOnQ,
     StepMidI,
     StepMidQ,
+    StepMidLast,
     StepDecide,
-    StepLoop
+    StepScale,
+    StepLoop,
+    StepUpdate,
+    StepTheta
   } step_state_e;
 
   step_state_e              step_state_q;
@@ -151,49 +146,76 @@ module cbd_carrier #(
   iq_t                      md_q;
   logic                     ui_neg_q;
   logic                     uq_neg_q;
-  logic signed [   EcW-1:0] ec_q;
+  logic signed [   MfW+1:0] error_q;  // detector output before the 181/256 scaling
   logic        [PhaseW-1:0] theta_q;
   logic signed [      31:0] nu_q;
+  logic        [PhaseW-1:0] theta_mid_q;
+  logic        [PhaseW-1:0] theta_part_q;  // theta plus the proportional step
   logic                     step_done_q;
 
   logic signed [      31:0] half_nu;
   logic        [PhaseW-1:0] theta_mid;
-  logic signed [ MulPW-1:0] rot_sum;
-  logic signed [ MulPW-1:0] rot_diff;
+  logic signed [      32:0] rot_sum;  // products of two 16-bit values fit in 32 bits
+  logic signed [      32:0] rot_diff;
+  logic signed [      32:0] rot_real_wide;
+  logic signed [      32:0] rot_imag_wide;
   logic signed [   MfW-1:0] rot_real;
   logic signed [   MfW-1:0] rot_imag;
 
-  assign half_nu   = nu_i >>> 1;
+  assign half_nu = nu_i >>> 1;
   assign theta_mid = theta_i - half_nu;
-  assign rot_sum   = mul0_p_i + mul1_p_i;
-  assign rot_diff  = mul0_p_i - mul1_p_i;
-  assign rot_real  = sat16((rot_sum + (MulPW'(1) <<< 14)) >>> 15);
-  assign rot_imag  = sat16((rot_diff + (MulPW'(1) <<< 14)) >>> 15);
+  assign rot_sum = 33'(mul0_p_i) + 33'(mul1_p_i);
+  assign rot_diff = 33'(mul0_p_i) - 33'(mul1_p_i);
+  assign rot_real_wide = (rot_sum + 33'sd16384) >>> 15;
+  assign rot_imag_wide = (rot_diff + 33'sd16384) >>> 15;
+  assign rot_real = sat16(MulPW'(rot_real_wide));
+  assign rot_imag = sat16(MulPW'(rot_imag_wide));
+
+  // c_trans * (u + u') of two decisions
+  function automatic logic signed [MfW+1:0] transition_mean(logic first_neg, logic second_neg);
+    if (first_neg != second_neg) begin
+      return '0;
+    end
+    return first_neg ? -(MfW + 2)'(2 * OqpskTransition) : (MfW + 2)'(2 * OqpskTransition);
+  endfunction
 
   // Phase detector
   logic                    ui_neg;
   logic                    uq_neg;
+  logic signed [  MfW+1:0] on_rail;
+  logic signed [  MfW+1:0] mid_rail;
   logic signed [  MfW+1:0] on_q_term;
   logic signed [  MfW+1:0] cross_term;
   logic signed [  MfW+1:0] error_sum;
   logic signed [MulPW-1:0] ec_wide;
+  logic signed [  MfW+1:0] error_value;
 
-  assign ui_neg = d_q.i[MfW-1];
-  assign uq_neg = offset_q ? md_q.q[MfW-1] : d_q.q[MfW-1];
-  assign on_q_term = ui_neg ? -(MfW + 2)'(d_q.q) : (MfW + 2)'(d_q.q);
+  assign ui_neg   = d_q.i[MfW-1];
+  assign uq_neg   = offset_q ? md_q.q[MfW-1] : d_q.q[MfW-1];
+
+  // OQPSK takes each rail at the other rail's strobe, less the mean of the rail in transition
+  assign on_rail  = (MfW + 2)'(dq_prev_i) - transition_mean(uq_prev_neg_i, uq_neg);
+  assign mid_rail = (MfW + 2)'(md_q.i) - transition_mean(ui_prev_neg_i, ui_neg);
+
   always_comb begin
     if (offset_q) begin
-      cross_term = uq_neg ? -(MfW + 2)'(md_q.i) : (MfW + 2)'(md_q.i);
+      on_q_term  = ui_prev_neg_i ? -on_rail : on_rail;
+      cross_term = uq_neg ? -mid_rail : mid_rail;
     end else begin
+      on_q_term  = ui_neg ? -(MfW + 2)'(d_q.q) : (MfW + 2)'(d_q.q);
       cross_term = uq_neg ? -(MfW + 2)'(d_q.i) : (MfW + 2)'(d_q.i);
     end
     error_sum = on_q_term - cross_term;
-    if (quadrature) begin
-      ec_wide = (MulPW'(error_sum) * MulPW'(181)) >>> 8;
+    if (offset_q && ec_zero_i) begin
+      error_value = '0;
+    end else if (quadrature) begin
+      error_value = error_sum;
     end else begin
-      ec_wide = MulPW'(on_q_term);
+      error_value = on_q_term;
     end
   end
+
+  assign ec_wide = quadrature ? ((MulPW'(error_q) * MulPW'(181)) >>> 8) : MulPW'(error_q);
 
   // Loop update
   logic signed [33:0] nu_sum;
@@ -217,11 +239,13 @@ module cbd_carrier #(
       sin_on_q     <= '0;
       cos_mid_q    <= '0;
       sin_mid_q    <= '0;
+      theta_mid_q  <= '0;
+      theta_part_q <= '0;
       d_q          <= '0;
       md_q         <= '0;
       ui_neg_q     <= 1'b0;
       uq_neg_q     <= 1'b0;
-      ec_q         <= '0;
+      error_q      <= '0;
       theta_q      <= '0;
       nu_q         <= '0;
       step_done_q  <= 1'b0;
@@ -232,36 +256,50 @@ module cbd_carrier #(
           if (step_start_i) begin
             cos_on_q     <= sine(theta_i[PhaseW-1-:10] + 10'd256);
             sin_on_q     <= sine(theta_i[PhaseW-1-:10]);
-            cos_mid_q    <= sine(theta_mid[PhaseW-1-:10] + 10'd256);
-            sin_mid_q    <= sine(theta_mid[PhaseW-1-:10]);
+            theta_mid_q  <= theta_mid;
             step_state_q <= StepOnI;
           end
         end
         StepOnI: begin
-          d_q.i        <= rot_real;
+          cos_mid_q    <= sine(theta_mid_q[PhaseW-1-:10] + 10'd256);
+          sin_mid_q    <= sine(theta_mid_q[PhaseW-1-:10]);
           step_state_q <= StepOnQ;
         end
         StepOnQ: begin
-          d_q.q        <= rot_imag;
+          d_q.i        <= rot_real;
           step_state_q <= StepMidI;
         end
         StepMidI: begin
-          md_q.i       <= rot_real;
+          d_q.q        <= rot_imag;
           step_state_q <= StepMidQ;
         end
         StepMidQ: begin
+          md_q.i       <= rot_real;
+          step_state_q <= StepMidLast;
+        end
+        StepMidLast: begin
           md_q.q       <= rot_imag;
           step_state_q <= StepDecide;
         end
         StepDecide: begin
           ui_neg_q     <= ui_neg;
           uq_neg_q     <= uq_neg;
-          ec_q         <= sat16(ec_wide);
+          error_q      <= error_value;
+          step_state_q <= StepScale;
+        end
+        StepScale: begin
           step_state_q <= StepLoop;
         end
-        default: begin
+        StepLoop: begin
+          step_state_q <= StepUpdate;
+        end
+        StepUpdate: begin
           nu_q         <= nu_next;
-          theta_q      <= theta_i + nu_next + PhaseW'(mul1_p_i <<< 4);
+          theta_part_q <= theta_i + PhaseW'(mul1_p_i <<< 4);
+          step_state_q <= StepTheta;
+        end
+        default: begin
+          theta_q      <= theta_part_q + nu_q;
           step_done_q  <= 1'b1;
           step_state_q <= StepIdle;
         end
@@ -277,10 +315,12 @@ module cbd_carrier #(
 
   // FREQUENCY ESTIMATE ACCUMULATION
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     EstIdle,
     EstReal,
     EstImag,
+    EstLast,   // imaginary product of the last lag
+    EstDrain,  // low half of its sum into R, the high half lands in EstShift
     EstShift
   } est_state_e;
 
@@ -329,10 +369,16 @@ module cbd_carrier #(
         EstImag: begin
           lag_q <= lag_q + 1'b1;
           if (lag_q == LagW'(Lags - 1)) begin
-            est_state_q <= EstShift;
+            est_state_q <= EstLast;
           end else begin
             est_state_q <= EstReal;
           end
+        end
+        EstLast: begin
+          est_state_q <= EstDrain;
+        end
+        EstDrain: begin
+          est_state_q <= EstShift;
         end
         default: begin
           est_state_q <= EstIdle;
@@ -341,16 +387,81 @@ module cbd_carrier #(
     end
   end
 
+  // The real product of a lag is taken while its imaginary one is asked for, and that one with the
+  // next lag's real product. Each pair of products is summed in one cycle and added to R in the next.
+  logic signed [32:0] pair_sum_q;  // products of two 16-bit values fit in 32 bits
+  logic               pair_valid_q;
+  logic               pair_real_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+      pair_real_q  <= 1'b0;
+    end else begin
+      pair_valid_q <= 1'b0;
+      if (est_state_q == EstLast || (est_state_q == EstReal && lag_q != '0)) begin
+        pair_valid_q <= 1'b1;
+        pair_real_q  <= 1'b0;
+      end else if (est_state_q == EstImag) begin
+        pair_valid_q <= 1'b1;
+        pair_real_q  <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (est_state_q == EstImag) begin
+      pair_sum_q <= 33'(mul0_p_i) + 33'(mul1_p_i);
+    end else begin
+      pair_sum_q <= 33'(mul0_p_i) - 33'(mul1_p_i);
+    end
+  end
+
+  // A pair sum goes into R in two halves on consecutive cycles, the low half first with its carry
+  localparam int unsigned LowW = 21;
+  localparam int unsigned HighW = RSumW - LowW;
+
+  logic                    high_valid_q;
+  logic                    high_real_q;
+  logic                    carry_q;
+  logic signed [HighW-1:0] high_add_q;
+  logic        [   LowW:0] low_re_sum;
+  logic        [   LowW:0] low_im_sum;
+  logic signed [HighW-1:0] high_re_sum;
+  logic signed [HighW-1:0] high_im_sum;
+
+  assign low_re_sum  = {1'b0, r_re_i[LowW-1:0]} + {1'b0, pair_sum_q[LowW-1:0]};
+  assign low_im_sum  = {1'b0, r_im_i[LowW-1:0]} + {1'b0, pair_sum_q[LowW-1:0]};
+  assign high_re_sum = r_re_i[RSumW-1:LowW] + high_add_q + HighW'(carry_q);
+  assign high_im_sum = r_im_i[RSumW-1:LowW] + high_add_q + HighW'(carry_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_valid_q <= 1'b0;
+      high_real_q  <= 1'b0;
+      carry_q      <= 1'b0;
+      high_add_q   <= '0;
+    end else begin
+      high_valid_q <= pair_valid_q;
+      high_real_q  <= pair_real_q;
+      carry_q      <= pair_real_q ? low_re_sum[LowW] : low_im_sum[LowW];
+      high_add_q   <= HighW'(pair_sum_q >>> LowW);
+    end
+  end
+
   always_comb begin
-    r_we_o = 1'b0;
+    r_we_o = pair_valid_q || high_valid_q;
     r_re_o = r_re_i;
     r_im_o = r_im_i;
-    if (est_state_q == EstReal) begin
-      r_we_o = 1'b1;
-      r_re_o = r_re_i + AccW'(mul0_p_i) + AccW'(mul1_p_i);
-    end else if (est_state_q == EstImag) begin
-      r_we_o = 1'b1;
-      r_im_o = r_im_i + AccW'(mul0_p_i) - AccW'(mul1_p_i);
+    if (pair_valid_q && pair_real_q) begin
+      r_re_o[LowW-1:0] = low_re_sum[LowW-1:0];
+    end else if (pair_valid_q) begin
+      r_im_o[LowW-1:0] = low_im_sum[LowW-1:0];
+    end
+    if (high_valid_q && high_real_q) begin
+      r_re_o[AccW-1:LowW] = (AccW - LowW)'(high_re_sum);
+    end else if (high_valid_q) begin
+      r_im_o[AccW-1:LowW] = (AccW - LowW)'(high_im_sum);
     end
   end
 
@@ -362,243 +473,149 @@ module cbd_carrier #(
 
   assign est_busy_o = (est_state_q != EstIdle);
 
-  // Phase sum
-  assign p_we_o = in_phase;
-  assign p_re_o = p_re_i + SumW'(w_i.i);
-  assign p_im_o = p_im_i + SumW'(w_i.q);
-
-  // ESTIMATES AT THE JOB END
-
-  typedef enum logic [2:0] {
-    FinIdle,
-    FinFreqAngle,
-    FinFreqScale,
-    FinPhaseAngle,
-    FinPhaseDivide,
-    FinDone
-  } fin_state_e;
-
-  fin_state_e                    fin_state_q;
-  logic                          cordic_start;
-  logic signed [  CordicInW-1:0] cordic_x;
-  logic signed [  CordicInW-1:0] cordic_y;
-  logic                          cordic_busy;
-  logic                          cordic_done;
-  logic        [     AngleW-1:0] angle;
-  logic signed [CordicWorkW-1:0] magnitude;
-  logic                          divide_start;
-  logic                          divide_done;
-  logic                          divide_busy;
-  logic        [      GainW-1:0] quotient;
-  logic        [CordicWorkW-1:0] divisor;
-  logic        [     PhaseW-1:0] delta_q;
-  logic        [      GainW-1:0] gain_q;
-  logic        [     PhaseW-1:0] theta_start_q;
-  logic                          freq_we_q;
-  logic                          loop_start_q;
-  logic                          finish_done_q;
-
-  // R scaled into 23 bits
-  logic        [            6:0] width_re;
-  logic        [            6:0] width_im;
-  logic        [            6:0] width_max;
-  logic        [            6:0] shift;
-  logic signed [       AccW-1:0] scaled_re;
-  logic signed [       AccW-1:0] scaled_im;
-
-  assign width_re = signed_width(r_re_i);
-  assign width_im = signed_width(r_im_i);
-  assign width_max = (width_re > width_im) ? width_re : width_im;
-  assign shift = (width_max > 7'(FitW)) ? width_max - 7'(FitW) : '0;
-  assign scaled_re = r_re_i >>> shift;
-  assign scaled_im = r_im_i >>> shift;
-
-  always_comb begin
-    cordic_start = 1'b0;
-    cordic_x     = CordicInW'(scaled_re);
-    cordic_y     = CordicInW'(scaled_im);
-    if (fin_state_q == FinIdle && finish_start_i) begin
-      if (freq_end_i) begin
-        cordic_start = 1'b1;
-      end else if (phase_end_i) begin
-        cordic_start = 1'b1;
-        cordic_x     = CordicInW'(p_re_i);
-        cordic_y     = CordicInW'(p_im_i);
-      end
-    end
-  end
-
-  cbd_cordic #(
-      .InW       (CordicInW),
-      .WorkW     (CordicWorkW),
-      .AngleW    (AngleW),
-      .Iterations(16)
-  ) u_cordic (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(cordic_start),
-      .x_i    (cordic_x),
-      .y_i    (cordic_y),
-      .busy_o (cordic_busy),
-      .done_o (cordic_done),
-      .angle_o(angle),
-      .mag_o  (magnitude)
-  );
-
-  // Correction rnd(a * K, 8), with a * 3855 taken as the exact half of a * 7710
-  logic signed [AngleW+13:0] scaled_angle;
-  logic signed [AngleW+13:0] correction;
-
-  assign scaled_angle = (AngleW + 14)'($signed(angle)) * (AngleW + 14)'(ScaleK);
-  assign correction = ((fast ? scaled_angle : (scaled_angle >>> 1)) + (AngleW + 14)'(128)) >>> 8;
-
-  // The divider takes its operands with the start, in the cycle the CORDIC result appears
-  assign divide_start = (fin_state_q == FinPhaseAngle) && cordic_done;
-  assign divisor = (magnitude > CordicWorkW'(1)) ? magnitude : CordicWorkW'(1);
-
-  // The quotient saturates at 2^24 - 1 in the divider
-  cbd_divider #(
-      .DividendW(32),
-      .DivisorW (CordicWorkW),
-      .QuotientW(GainW)
-  ) u_divider (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (divide_start),
-      .dividend_i(GainNumerator),
-      .divisor_i (divisor),
-      .busy_o    (divide_busy),
-      .done_o    (divide_done),
-      .quotient_o(quotient)
-  );
+  // Phase sum, from MF samples held for a cycle so that the sum does not follow the MF rounding
+  logic phase_we_q;
+  iq_t  phase_w_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fin_state_q   <= FinIdle;
-      delta_q       <= '0;
-      gain_q        <= '0;
-      theta_start_q <= '0;
-      freq_we_q     <= 1'b0;
-      loop_start_q  <= 1'b0;
-      finish_done_q <= 1'b0;
+      phase_we_q <= 1'b0;
     end else begin
-      freq_we_q     <= 1'b0;
-      loop_start_q  <= 1'b0;
-      finish_done_q <= 1'b0;
-      case (fin_state_q)
-        FinIdle: begin
-          if (finish_start_i) begin
-            if (freq_end_i) begin
-              fin_state_q <= FinFreqAngle;
-            end else if (phase_end_i) begin
-              fin_state_q <= FinPhaseAngle;
-            end else begin
-              fin_state_q <= FinDone;
-            end
+      phase_we_q <= in_phase;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_phase) begin
+      phase_w_q <= w_i;
+    end
+  end
+
+  assign p_we_o = phase_we_q;
+  assign p_re_o = p_re_i + SumW'(phase_w_q.i);
+  assign p_im_o = p_im_i + SumW'(phase_w_q.q);
+
+  // ESTIMATES AT THE JOB END
+
+  logic              loop_start;
+  logic [PhaseW-1:0] theta_start;
+
+  cbd_carrier_estimate u_estimate (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fast_i        (fast),
+      .quadrature_i  (quadrature),
+      .r_re_i        (r_re_i),
+      .r_im_i        (r_im_i),
+      .p_re_i        (p_re_i),
+      .p_im_i        (p_im_i),
+      .finish_start_i(finish_start_i),
+      .freq_end_i    (freq_end_i),
+      .phase_end_i   (phase_end_i),
+      .finish_done_o (finish_done_o),
+      .freq_we_o     (freq_we_o),
+      .freq_delta_o  (freq_delta_o),
+      .loop_start_o  (loop_start),
+      .gain_o        (gain_o),
+      .theta_start_o (theta_start)
+  );
+
+  assign loop_start_o = loop_start;
+
+  // Theta follows the last step, or the start phase at the loop start
+  assign theta_o      = loop_start ? theta_start : theta_q;
+  assign nu_o         = loop_start ? '0 : nu_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{theta_mid_q[PhaseW-11:0], mul0_p_i[MulPW-1:32], mul1_p_i[MulPW-1:32]};
+
+  // MULTIPLIER REQUESTS
+
+  // The operands are registers, loaded in the state before the one that issues them
+  logic                    req_q;
+  logic signed [MulAW-1:0] a0_q;
+  logic signed [MulBW-1:0] b0_q;
+  logic signed [MulAW-1:0] a1_q;
+  logic signed [MulBW-1:0] b1_q;
+  iq_t                     next_past;
+
+  assign next_past = recent_i[lag_q+1'b1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= 1'b0;
+      a0_q  <= '0;
+      b0_q  <= '0;
+      a1_q  <= '0;
+      b1_q  <= '0;
+    end else begin
+      req_q <= 1'b0;
+      case (step_state_q)
+        StepIdle: begin
+          if (step_start_i) begin
+            req_q <= 1'b1;
+            a0_q  <= MulAW'(on_i.i);
+            b0_q  <= MulBW'(sine(theta_i[PhaseW-1-:10] + 10'd256));
+            a1_q  <= MulAW'(on_i.q);
+            b1_q  <= MulBW'(sine(theta_i[PhaseW-1-:10]));
+          end else if (est_state_q == EstIdle && in_freq && freq_offset >= (IndexW - 2)'(Lags)) begin
+            req_q <= 1'b1;
+            a0_q  <= MulAW'(w_i.i);
+            b0_q  <= MulBW'(recent_i[0].i);
+            a1_q  <= MulAW'(w_i.q);
+            b1_q  <= MulBW'(recent_i[0].q);
+          end else if (est_state_q == EstReal) begin
+            req_q <= 1'b1;
+            a0_q  <= MulAW'(v_q.q);
+            b0_q  <= MulBW'(past.i);
+            a1_q  <= MulAW'(v_q.i);
+            b1_q  <= MulBW'(past.q);
+          end else if (est_state_q == EstImag && lag_q != LagW'(Lags - 1)) begin
+            req_q <= 1'b1;
+            a0_q  <= MulAW'(v_q.i);
+            b0_q  <= MulBW'(next_past.i);
+            a1_q  <= MulAW'(v_q.q);
+            b1_q  <= MulBW'(next_past.q);
           end
         end
-        FinFreqAngle: begin
-          if (cordic_done) begin
-            fin_state_q <= FinFreqScale;
-          end
+        StepOnI: begin
+          req_q <= 1'b1;
+          a0_q  <= MulAW'(on_i.q);
+          b0_q  <= MulBW'(cos_on_q);
+          a1_q  <= MulAW'(on_i.i);
+          b1_q  <= MulBW'(sin_on_q);
         end
-        FinFreqScale: begin
-          delta_q     <= PhaseW'(correction);
-          freq_we_q   <= 1'b1;
-          fin_state_q <= FinDone;
+        StepOnQ: begin
+          req_q <= 1'b1;
+          a0_q  <= MulAW'(mid_i.i);
+          b0_q  <= MulBW'(cos_mid_q);
+          a1_q  <= MulAW'(mid_i.q);
+          b1_q  <= MulBW'(sin_mid_q);
         end
-        FinPhaseAngle: begin
-          if (cordic_done) begin
-            theta_start_q <= {angle, 12'd0} - (quadrature ? 32'h2000_0000 : '0);
-            fin_state_q   <= FinPhaseDivide;
-          end
+        StepMidI: begin
+          req_q <= 1'b1;
+          a0_q  <= MulAW'(mid_i.q);
+          b0_q  <= MulBW'(cos_mid_q);
+          a1_q  <= MulAW'(mid_i.i);
+          b1_q  <= MulBW'(sin_mid_q);
         end
-        FinPhaseDivide: begin
-          if (divide_done) begin
-            gain_q       <= quotient;
-            loop_start_q <= 1'b1;
-            fin_state_q  <= FinDone;
-          end
+        StepScale: begin
+          req_q <= 1'b1;
+          a0_q  <= MulAW'(sat16(ec_wide));
+          b0_q  <= MulBW'(gains_i.ki);
+          a1_q  <= MulAW'(sat16(ec_wide));
+          b1_q  <= MulBW'(gains_i.kp);
         end
-        default: begin
-          finish_done_q <= 1'b1;
-          fin_state_q   <= FinIdle;
-        end
+        default: ;
       endcase
     end
   end
 
-  assign finish_done_o = finish_done_q;
-  assign freq_we_o     = freq_we_q;
-  assign freq_delta_o  = delta_q;
-  assign loop_start_o  = loop_start_q;
-  assign gain_o        = gain_q;
-
-  // Theta follows the last step, or the start phase at the loop start
-  assign theta_o       = loop_start_q ? theta_start_q : theta_q;
-  assign nu_o          = loop_start_q ? '0 : nu_q;
-
-  logic unused_bits;
-  assign unused_bits = ^{theta_mid[PhaseW-11:0], scaled_re[AccW-1:CordicInW],
-                         scaled_im[AccW-1:CordicInW], correction[AngleW+13:PhaseW]};
-
-  // MULTIPLIER REQUESTS
-
-  always_comb begin
-    mul_req_o = 1'b0;
-    mul0_a_o  = MulAW'(on_i.i);
-    mul0_b_o  = MulBW'(cos_on_q);
-    mul1_a_o  = MulAW'(on_i.q);
-    mul1_b_o  = MulBW'(sin_on_q);
-    case (step_state_q)
-      StepOnI: begin
-        mul_req_o = 1'b1;
-      end
-      StepOnQ: begin
-        mul_req_o = 1'b1;
-        mul0_a_o  = MulAW'(on_i.q);
-        mul0_b_o  = MulBW'(cos_on_q);
-        mul1_a_o  = MulAW'(on_i.i);
-        mul1_b_o  = MulBW'(sin_on_q);
-      end
-      StepMidI: begin
-        mul_req_o = 1'b1;
-        mul0_a_o  = MulAW'(mid_i.i);
-        mul0_b_o  = MulBW'(cos_mid_q);
-        mul1_a_o  = MulAW'(mid_i.q);
-        mul1_b_o  = MulBW'(sin_mid_q);
-      end
-      StepMidQ: begin
-        mul_req_o = 1'b1;
-        mul0_a_o  = MulAW'(mid_i.q);
-        mul0_b_o  = MulBW'(cos_mid_q);
-        mul1_a_o  = MulAW'(mid_i.i);
-        mul1_b_o  = MulBW'(sin_mid_q);
-      end
-      StepLoop: begin
-        mul_req_o = 1'b1;
-        mul0_a_o  = MulAW'(ec_q);
-        mul0_b_o  = MulBW'(gains_i.ki);
-        mul1_a_o  = MulAW'(ec_q);
-        mul1_b_o  = MulBW'(gains_i.kp);
-      end
-      default: begin
-        if (est_state_q == EstReal) begin
-          mul_req_o = 1'b1;
-          mul0_a_o  = MulAW'(v_q.i);
-          mul0_b_o  = MulBW'(past.i);
-          mul1_a_o  = MulAW'(v_q.q);
-          mul1_b_o  = MulBW'(past.q);
-        end else if (est_state_q == EstImag) begin
-          mul_req_o = 1'b1;
-          mul0_a_o  = MulAW'(v_q.q);
-          mul0_b_o  = MulBW'(past.i);
-          mul1_a_o  = MulAW'(v_q.i);
-          mul1_b_o  = MulBW'(past.q);
-        end
-      end
-    endcase
-  end
+  assign mul_req_o = req_q;
+  assign mul0_a_o  = a0_q;
+  assign mul0_b_o  = b0_q;
+  assign mul1_a_o  = a1_q;
+  assign mul1_b_o  = b1_q;
 
   // ASSERTIONS
 
@@ -609,31 +626,22 @@ module cbd_carrier #(
   else $error("cbd_carrier: step started while busy");
 
   finish_start_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   finish_start_i |-> fin_state_q == FinIdle && est_state_q == EstIdle)
-  else $error("cbd_carrier: estimate finish started while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish_start_i |-> est_state_q == EstIdle)
+  else $error("cbd_carrier: estimate finish started while frequency products accumulate");
 
   estimate_not_in_step_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    est_state_q != EstIdle |-> step_state_q == StepIdle)
   else $error("cbd_carrier: estimate accumulation overlaps a step");
 
-  one_estimate_end_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   finish_start_i |-> !(freq_end_i && phase_end_i))
-  else $error("cbd_carrier: both estimates end in one job");
-
   no_sample_while_busy_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_freq |-> est_state_q == EstIdle)
   else $error("cbd_carrier: frequency symbol arrived while the previous one is accumulating");
 
-  divider_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start |-> !divide_busy)
-  else $error("cbd_carrier: divider started while busy");
-
-  cordic_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_start |-> !cordic_busy)
-  else $error("cbd_carrier: CORDIC started while busy");
+  phase_sum_before_finish_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   finish_start_i |-> !phase_we_q && !in_phase)
+  else $error("cbd_carrier: estimate finish started before the phase sum is complete");
 `endif
 
 endmodule
