@@ -170,6 +170,28 @@ A context is aborted when ``write count >= S0 + 64 n + 8192 - 64`` for its next 
 
 A context reaches the live edge when, after a job retires, fewer than 64 unread samples remain. The write count in the cycle the retire reaches the scheduler, minus the write count when the scheduler accepted the init token, is its catch-up figure, and its live bit is set. A burst that never reaches the live edge reports 0.
 
+Scheduler state
+~~~~~~~~~~~~~~~
+
+The scheduler keeps these fields for each context:
+
+==============  ========  ===============================================================
+Field           Bits      Content
+==============  ========  ===============================================================
+start           22        low bits of S0
+read offset     14        jobs issued since S0
+catch-up        20        write count at the init, replaced by the catch-up figure at the live edge
+flags           6         busy, in flight, job in flight, finishing, overrun, live
+==============  ========  ===============================================================
+
+The lag ``write count - S0`` is formed modulo 2^22. It is exact up to the abort point, because the init token's start is at most 2^21 samples behind the write count and the read position stays below 2^20. Once the abort point is passed, the overrun flag holds the abort request, so later wrapping of the lag is harmless. A job token's start sample is rebuilt as the write count at the grant minus the job's distance behind it, which is below the abort lag. An abort token carries a start of zero, because no stage reads it.
+
+The catch-up figure is below 2^20 samples. At the live edge fewer than 64 samples lie beyond the read position, which is at most ``64 (2^14 - 1)`` because the read offset does not wrap (frame sync ends every burst long before), and the write count at the init is at least S0. The field therefore holds the figure exactly, and no saturation is needed. It reads as zero while the live bit is clear.
+
+The 32 lag compares are registered. For each context the scheduler keeps the result for the write count of the last edge and for one sample more, and picks one by whether the count has moved since. Eligibility and the abort point are therefore exact to the cycle, given at most one sample per cycle and a running scheduler clock while any context is busy. A grant is held for one cycle in an issue stage, where the start sample is formed, before it reaches the output register, so a job or abort token leaves one cycle later than its grant. Init tokens go straight to the output register and wait while a grant is staged. The added cycle is one in about 690 per job and leaves the cycle budget unchanged.
+
+A context with a job or an abort due is granted before every other context has been granted once, that is within 31 grants to other contexts, and within 32 cycles when the front takes a token every cycle and no init token waits.
+
 Unit interfaces
 ---------------
 
@@ -193,7 +215,7 @@ frame sync, scheduler          token retired, finishing    context             p
 frame sync, record unit        soft values                 ``rec_write_t``     pulse
 frame sync, record unit        init of a context           context             pulse
 frame sync, record unit        finish with header fields   ``header_t``        valid/ready
-scheduler, record unit         catch-up per context        32 x 32 bits        level
+scheduler, record unit         catch-up per context        32 x 20 bits        level
 record unit, allocator, sched  release                     context             pulse
 scheduler, idle control        busy and in-flight sets     32 + 32 bits        level
 idle control, pipeline units   RAM enable                  1 bit               level

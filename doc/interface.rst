@@ -95,11 +95,12 @@ Word          Bits      Field
 5             [31:0]    frequency, DDS word (two's complement, 2^32 per 76.8 kHz)
 6             [15:0]    Es/N0, two's complement, 1/16 dB
 6             [31:16]   zero
-7             [31:0]    catch-up samples
+7             [19:0]    catch-up samples
+7             [31:20]   zero
 8 and on      [31:0]    soft values, eight per word, first value in [3:0]
 ============  ========  ==========================================================
 
-The timestamp is the sample count, with fraction, at which the centre of the first unique-word symbol passed the input. It is zero when the record has no UW lock. The frequency is the DDS word in use at the end of the burst, that is the scanner's coarse estimate plus the data-aided correction. Es/N0 is zero without UW lock and in builds without the estimator. Catch-up samples is the number of samples written between the allocation of the context and the first moment its backlog fell below one job. It depends on the cycle timing of the whole block, so a testbench checks it against a bound, not against a model value.
+The timestamp is the sample count, with fraction, at which the centre of the first unique-word symbol passed the input. It is zero when the record has no UW lock. The frequency is the DDS word in use at the end of the burst, that is the scanner's coarse estimate plus the data-aided correction. Es/N0 is zero without UW lock and in builds without the estimator. Catch-up samples is the number of samples written between the allocation of the context and the first moment its backlog fell below one job, and 0 for a burst that never got there. It is always below 2^20. It depends on the cycle timing of the whole block, so a testbench checks it against a bound, not against a model value.
 
 Soft values are 4-bit two's complement. The quantizer has no zero level: a value v stands for v + 1/2 in steps of a quarter of the nominal amplitude, so the range is -8 to +7 and the sign bit is the hard decision. BPSK gives one value per data symbol. QPSK and OQPSK give two per data symbol, I first. Values are packed in order and the last word is padded with zero nibbles. Pilot symbols are not sent. A value of 0 or more stands for bit 0 (symbol +1) and a negative value for bit 1, after the rotation of the burst. A record with status NO_UW, or OVERRUN before UW lock, holds no soft values.
 

@@ -36,7 +36,7 @@ module cbd_scheduler #(
   localparam int unsigned JobShift = $clog2(JobSamples);
   localparam int unsigned PositionW = OffsetW + JobShift + 1;  // read position plus one job
   localparam int unsigned LagW = PositionW + 1;  // samples written since the start sample
-  localparam int unsigned CatchupW = 32;
+  localparam int unsigned CatchupW = OffsetW + JobShift;  // catch-up stays below one read span
   localparam logic [LagW-1:0] JobLag = LagW'(JobSamples);
   localparam logic [LagW-1:0] AbortLag = LagW'(Cfg.ring_depth - JobSamples);
 
@@ -50,26 +50,57 @@ module cbd_scheduler #(
   logic [Contexts-1:0] finishing_q;
   logic [Contexts-1:0] overrun_q;  // abort point passed, abort not yet issued
   logic [Contexts-1:0] live_q;
-  logic [CountW-1:0] start_q[Contexts];
+  logic [LagW-1:0] start_q[Contexts];  // start sample, low bits
   logic [OffsetW-1:0] offset_q[Contexts];  // jobs issued since the start sample
-  logic [CatchupW-1:0] init_count_q[Contexts];
-  logic [CatchupW-1:0] catchup_q[Contexts];
+  logic [CatchupW-1:0] catchup_q[Contexts];  // write count at the init, catch-up once live
 
   // POINTER COMPARES
 
   // The lag is kept modulo 2^LagW. It is exact up to the abort point, which lies below
   // 2^PositionW, and overrun_q holds the abort request from then on.
+  //
+  // The compares are registered. Each context keeps its result for the write count of the last
+  // edge and for one sample more, and the step of the write count picks one, so eligibility and
+  // the abort point hold to the cycle. This relies on at most one sample per cycle and on a
+  // running clock while a context is busy. A context whose start or offset changed at the last
+  // edge has a token in flight, and its stale results are masked where they are still read.
+  logic count_lsb_q;
+  logic write_step;
+  logic [Contexts-1:0] changed_q;  // init or issue at the last edge
+  logic [Contexts-1:0] ready_now_q;
+  logic [Contexts-1:0] ready_step_q;
+  logic [Contexts-1:0] abort_now_q;
+  logic [Contexts-1:0] abort_step_q;
   logic [Contexts-1:0] samples_ready;  // next job fully written
   logic [Contexts-1:0] overrun_now;
+
+  assign write_step = write_count_i[0] ^ count_lsb_q;
 
   for (genvar c = 0; c < Contexts; c++) begin : g_pointer
     logic [LagW-1:0] lag;
     logic [LagW-1:0] position;
+    logic [LagW-1:0] distance;  // samples written past the next job's first sample
 
     assign lag = write_count_i[LagW-1:0] - start_q[c][LagW-1:0];
     assign position = LagW'({offset_q[c], JobShift'(0)});
-    assign samples_ready[c] = lag >= position + JobLag;
-    assign overrun_now[c] = lag >= position + AbortLag;
+    assign distance = lag - position;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_now_q[c]  <= 1'b0;
+        ready_step_q[c] <= 1'b0;
+        abort_now_q[c]  <= 1'b0;
+        abort_step_q[c] <= 1'b0;
+      end else begin
+        ready_now_q[c]  <= distance >= JobLag;
+        ready_step_q[c] <= distance >= JobLag - 1'b1;
+        abort_now_q[c]  <= distance >= AbortLag;
+        abort_step_q[c] <= distance >= AbortLag - 1'b1;
+      end
+    end
+
+    assign samples_ready[c] = write_step ? ready_step_q[c] : ready_now_q[c];
+    assign overrun_now[c]   = !changed_q[c] && (write_step ? abort_step_q[c] : abort_now_q[c]);
   end
 
   // REQUESTS
@@ -107,68 +138,99 @@ module cbd_scheduler #(
 
   assign grant = |(request & after_last) ? lowest_set(request & after_last) : lowest_set(request);
 
-  // TOKEN OUTPUT
+  // ISSUE STAGE
 
-  logic   token_valid_q;
+  // A grant waits one cycle in the issue stage, where the token's start sample is formed, and
+  // then moves to the output register. Init tokens go straight to the output register.
+  logic pending_valid_q;
+  ctx_t pending_ctx_q;
+  logic pending_abort_q;
+  logic [CountW-1:0] issue_count_q;  // write count at the grant
+  logic token_valid_q;
   token_t token_q;
-  logic   out_free;
-  logic   init_fire;
-  logic   issue;
-  logic   issue_abort;
-  token_t issue_token;
-  ctx_t   init_ctx;
+  logic out_free;
+  logic pending_free;
+  logic init_fire;
+  logic issue;
+  logic issue_abort;
+  ctx_t init_ctx;
 
   assign out_free = !token_valid_q || token_ready_i;
-  assign init_ready_o = out_free;
-  assign init_fire = init_valid_i && out_free;
+  assign pending_free = !pending_valid_q || out_free;
+  assign init_ready_o = out_free && !pending_valid_q;
+  assign init_fire = init_valid_i && init_ready_o;
   assign init_ctx = init_token_i.ctx;
 
   // Init tokens go first, and the context they open is idle, so no job waits on them.
-  assign issue = out_free && !init_valid_i && |request;
+  assign issue = pending_free && !init_valid_i && |request;
   assign issue_abort = abort_request[grant];
-
-  // The start sample leaves the register path. It is formed at the output from the context's
-  // own start and offset, which hold still while its token is in flight.
-  always_comb begin
-    issue_token = '0;
-    issue_token.kind = issue_abort ? TokAbort : TokJob;
-    issue_token.ctx = grant;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      token_valid_q <= 1'b0;
+      pending_valid_q <= 1'b0;
+      pending_ctx_q <= '0;
+      pending_abort_q <= 1'b0;
+      issue_count_q <= '0;
       last_q <= ctx_t'(Contexts - 1);
     end else begin
-      if (out_free) begin
-        token_valid_q <= init_fire || issue;
+      if (pending_free) begin
+        pending_valid_q <= issue;
       end
       if (issue) begin
+        pending_ctx_q <= grant;
+        pending_abort_q <= issue_abort;
+        issue_count_q <= write_count_i;
         last_q <= grant;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (init_fire) begin
-      token_q <= init_token_i;
-    end else if (issue) begin
-      token_q <= issue_token;
+  // START SAMPLE
+
+  // A job's first sample is rebuilt from the write count at the grant and its distance behind
+  // it, which is below the abort lag. The context's start and offset hold still while its token
+  // is in flight.
+  logic [LagW-1:0] pending_first;
+  logic [LagW-1:0] pending_distance;
+  token_t pending_token;
+
+  assign pending_first = start_q[pending_ctx_q] +
+      LagW'({offset_q[pending_ctx_q] - 1'b1, JobShift'(0)});
+  assign pending_distance = issue_count_q[LagW-1:0] - pending_first;
+
+  always_comb begin
+    pending_token = '0;
+    pending_token.ctx = pending_ctx_q;
+    if (pending_abort_q) begin
+      pending_token.kind = TokAbort;
+    end else begin
+      pending_token.kind  = TokJob;
+      pending_token.start = issue_count_q - CountW'(pending_distance);
     end
   end
 
-  ctx_t token_ctx;
-  logic [OffsetW-1:0] token_offset;
+  // TOKEN OUTPUT
 
-  assign token_ctx = token_q.ctx;
-  assign token_offset = offset_q[token_ctx] - OffsetW'(token_q.kind == TokJob);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_valid_q <= 1'b0;
+    end else if (out_free) begin
+      token_valid_q <= pending_valid_q || init_fire;
+    end
+  end
 
-  always_comb begin
-    token_o = token_q;
-    token_o.start = start_q[token_ctx] + CountW'({token_offset, JobShift'(0)});
+  always_ff @(posedge clk_i) begin
+    if (out_free) begin
+      if (pending_valid_q) begin
+        token_q <= pending_token;
+      end else if (init_fire) begin
+        token_q <= init_token_i;
+      end
+    end
   end
 
   assign token_valid_o = token_valid_q;
+  assign token_o = token_q;
 
   // CONTEXT UPDATES
 
@@ -193,7 +255,7 @@ module cbd_scheduler #(
   // A job that retires with less than one job of unread samples behind it marks the live edge.
   // A retire that arrives after the release leaves the released context alone.
   assign live_hit = retire_hit & busy_q & job_in_flight_q & ~samples_ready & ~live_q;
-  assign catchup_new = write_count_i[CatchupW-1:0] - init_count_q[retire_ctx_i];
+  assign catchup_new = write_count_i[CatchupW-1:0] - catchup_q[retire_ctx_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,11 +265,16 @@ module cbd_scheduler #(
       finishing_q <= '0;
       overrun_q <= '0;
       live_q <= '0;
+      changed_q <= '0;
+      count_lsb_q <= 1'b0;
       for (int c = 0; c < Contexts; c++) begin
+        start_q[c]   <= '0;
         offset_q[c]  <= '0;
         catchup_q[c] <= '0;
       end
     end else begin
+      changed_q   <= init_hit | issue_hit;
+      count_lsb_q <= write_count_i[0];
       for (int c = 0; c < Contexts; c++) begin
         if (init_hit[c]) begin
           busy_q[c] <= 1'b1;
@@ -216,8 +283,9 @@ module cbd_scheduler #(
           finishing_q[c] <= 1'b0;
           overrun_q[c] <= 1'b0;
           live_q[c] <= 1'b0;
+          start_q[c] <= init_token_i.start[LagW-1:0];
           offset_q[c] <= '0;
-          catchup_q[c] <= '0;
+          catchup_q[c] <= write_count_i[CatchupW-1:0];
         end else begin
           if (issue_hit[c]) begin
             in_flight_q[c] <= 1'b1;
@@ -250,15 +318,6 @@ module cbd_scheduler #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < Contexts; c++) begin
-      if (init_hit[c]) begin
-        start_q[c] <= init_token_i.start;
-        init_count_q[c] <= write_count_i[CatchupW-1:0];
-      end
-    end
-  end
-
   // STATUS OUTPUTS
 
   assign busy_o = busy_q;
@@ -266,15 +325,56 @@ module cbd_scheduler #(
   assign live_o = live_q;
 
   for (genvar c = 0; c < Contexts; c++) begin : g_catchup
-    assign catchup_o[c] = catchup_q[c];
+    assign catchup_o[c] = live_q[c] ? 32'(catchup_q[c]) : '0;
   end
 
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+  // Full start samples and write counts, kept for the checks only
+  logic [CountW-1:0] start_full_q[Contexts];
+  logic [CountW-1:0] init_count_full_q[Contexts];
+  logic [CountW-1:0] count_q;
+  logic [Contexts-1:0] handed_q;  // token left the output and has not retired
+  int unsigned wait_q[Contexts];  // issue chances passed over while requesting
   logic [CountW-1:0] issue_start;
+  logic [CountW-1:0] issue_abort_point;
+  logic [CountW-1:0] token_job_start;
+  logic token_fire;
 
-  assign issue_start = start_q[grant] + CountW'({offset_q[grant], JobShift'(0)});
+  assign token_fire = token_valid_o && token_ready_i;
+  assign issue_start = start_full_q[grant] + CountW'({offset_q[grant], JobShift'(0)});
+  assign issue_abort_point = issue_start + CountW'(AbortLag);
+  assign token_job_start = start_full_q[token_o.ctx] +
+      CountW'({offset_q[token_o.ctx] - 1'b1, JobShift'(0)});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q  <= '0;
+      handed_q <= '0;
+      for (int c = 0; c < Contexts; c++) begin
+        wait_q[c] <= 0;
+      end
+    end else begin
+      count_q <= write_count_i;
+      for (int c = 0; c < Contexts; c++) begin
+        if (init_hit[c]) begin
+          start_full_q[c] <= init_token_i.start;
+          init_count_full_q[c] <= write_count_i;
+        end
+        if (token_fire && token_o.ctx == ctx_t'(c)) begin
+          handed_q[c] <= 1'b1;
+        end else if (retire_hit[c]) begin
+          handed_q[c] <= 1'b0;
+        end
+        if (!request[c] || issue_hit[c]) begin
+          wait_q[c] <= 0;
+        end else if (pending_free && !init_valid_i) begin
+          wait_q[c] <= wait_q[c] + 1;
+        end
+      end
+    end
+  end
 
   default clocking @(posedge clk_i);
   endclocking
@@ -316,9 +416,22 @@ module cbd_scheduler #(
         write_count_i
     );
 
+  // The registered compares assume one sample per cycle at most while a context is busy
+  write_step_a :
+  assert property (|busy_q |-> write_count_i - count_q <= CountW'(1))
+  else $error("cbd_scheduler: write count moved by %0d in one cycle", write_count_i - count_q);
+
   one_token_in_flight_a :
   assert property (issue |-> !in_flight_q[grant])
   else $error("cbd_scheduler: second token for context %0d", grant);
+
+  one_token_out_a :
+  assert property (token_fire |-> !handed_q[token_o.ctx])
+  else $error("cbd_scheduler: context %0d has a token out already", token_o.ctx);
+
+  retire_after_token_a :
+  assert property (retire_i |-> handed_q[retire_ctx_i])
+  else $error("cbd_scheduler: retire of context %0d before its token left", retire_ctx_i);
 
   issue_to_open_context_a :
   assert property (issue |-> busy_q[grant] && !finishing_q[grant])
@@ -332,11 +445,30 @@ module cbd_scheduler #(
     );
 
   job_before_abort_point_a :
-  assert property (issue && !issue_abort |-> write_count_i < issue_start + CountW'(AbortLag))
+  assert property (issue && !issue_abort |-> write_count_i < issue_abort_point)
   else
     $error(
         "cbd_scheduler: job at %0d for context %0d issued past the abort point", issue_start, grant
     );
+
+  abort_after_abort_point_a :
+  assert property (issue && issue_abort |-> overrun_q[grant] || write_count_i >= issue_abort_point)
+  else $error("cbd_scheduler: abort of context %0d before its abort point", grant);
+
+  token_start_a :
+  assert property (token_valid_o && token_o.kind == TokJob |-> token_o.start == token_job_start)
+  else
+    $error(
+        "cbd_scheduler: job of context %0d starts at %0d, not %0d",
+        token_o.ctx,
+        token_o.start,
+        token_job_start
+    );
+
+  catchup_range_a :
+  assert property (|live_hit |->
+      write_count_i - init_count_full_q[retire_ctx_i] < CountW'(2 ** CatchupW))
+  else $error("cbd_scheduler: catch-up of context %0d past its field", retire_ctx_i);
 
   offset_no_wrap_a :
   assert property (issue && !issue_abort |-> offset_q[grant] != '1)
@@ -353,6 +485,12 @@ module cbd_scheduler #(
   release_busy_a :
   assert property (release_i |-> busy_q[release_ctx_i])
   else $error("cbd_scheduler: release of idle context %0d", release_ctx_i);
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_grant_bound
+    grant_within_a :
+    assert property (wait_q[c] < Contexts)
+    else $error("cbd_scheduler: context %0d passed over %0d times", c, wait_q[c]);
+  end
 `endif
 
 endmodule

@@ -388,6 +388,8 @@ module tb_cbd_scheduler;
   int last_grant = Contexts - 1;
   bit expect_valid = 1'b0;
   token_t expect_token;
+  bit stage_valid = 1'b0;  // a grant waits in the issue stage
+  token_t stage_token;
   longint last_token_cycle = 0;
   int unsigned grants = 0;
   int unsigned contested_grants = 0;
@@ -413,9 +415,12 @@ module tb_cbd_scheduler;
       for (int c = 0; c < Contexts; c++) model[c] = '{catchup: '0, default: '0};
       last_grant   = Contexts - 1;
       expect_valid = 1'b0;
+      stage_valid  = 1'b0;
     end else begin
       bit out_free;
-      bit request  [Contexts];
+      bit stage_free;
+      bit stage_next;
+      bit request[Contexts];
       int requests;
       int grant;
 
@@ -434,8 +439,13 @@ module tb_cbd_scheduler;
             model[c].in_flight,
             model[c].live
             ));
-        check(catchup[c] == model[c].catchup, $sformatf(
-              "ctx %0d catch-up %0d, model %0d", c, catchup[c], model[c].catchup));
+        check(catchup[c] == (model[c].live ? model[c].catchup : '0), $sformatf(
+              "ctx %0d catch-up %0d, model %0d live %0b",
+              c,
+              catchup[c],
+              model[c].catchup,
+              model[c].live
+              ));
       end
       check(token_valid == expect_valid, $sformatf(
             "token valid %0b, model %0b", token_valid, expect_valid));
@@ -466,9 +476,12 @@ module tb_cbd_scheduler;
       end
       init_valid_before = init_valid;
 
-      // Next output register
+      // Next output register and issue stage. A grant spends one cycle in the issue stage
+      // before it reaches the output register, and init tokens wait while a grant is staged.
       out_free = !token_valid || token_ready;
-      check(init_ready == out_free, "init ready differs from a free token register");
+      stage_free = !stage_valid || out_free;
+      check(init_ready == (out_free && !stage_valid),
+            "init ready differs from a free token register and an empty issue stage");
       requests = 0;
       grant = -1;
       for (int c = 0; c < Contexts; c++) begin
@@ -483,7 +496,10 @@ module tb_cbd_scheduler;
       end
 
       if (out_free) begin
-        if (init_valid) begin
+        if (stage_valid) begin
+          expect_valid = 1'b1;
+          expect_token = stage_token;
+        end else if (init_valid) begin
           int c;
           c = init_token.ctx;
           expect_valid = 1'b1;
@@ -502,36 +518,41 @@ module tb_cbd_scheduler;
             wakes++;
             waking = 1'b0;
           end
-        end else if (grant >= 0) begin
-          expect_valid = 1'b1;
-          expect_token = '0;
-          expect_token.ctx = CtxW'(grant);
-          expect_token.start = model[grant].start + JobSamples * model[grant].jobs;
-          grants++;
-          if (requests > 1) contested_grants++;
-          if (grant <= last_grant) wrapped_grants++;
-          last_grant = grant;
-          last_token_cycle = cycle;
-          model[grant].in_flight = 1'b1;
-          if (overrun(grant)) begin
-            expect_token.kind = TokAbort;
-            model[grant].finishing = 1'b1;
-            model[grant].job_in_flight = 1'b0;
-            aborts_issued++;
-          end else begin
-            expect_token.kind = TokJob;
-            model[grant].job_in_flight = 1'b1;
-            model[grant].jobs++;
-            if (watch_issue && grant == watch_ctx) begin
-              watch_lag   = write_count - expect_token.start;
-              watch_seen  = 1'b1;
-              watch_issue = 1'b0;
-            end
-          end
         end else begin
           expect_valid = 1'b0;
         end
       end
+
+      stage_next = stage_valid && !out_free;
+      if (stage_free && !init_valid && grant >= 0) begin
+        stage_next = 1'b1;
+        stage_token = '0;
+        stage_token.ctx = CtxW'(grant);
+        grants++;
+        if (requests > 1) contested_grants++;
+        if (grant <= last_grant) wrapped_grants++;
+        last_grant = grant;
+        last_token_cycle = cycle;
+        model[grant].in_flight = 1'b1;
+        if (overrun(grant)) begin
+          // An abort token carries no start sample
+          stage_token.kind = TokAbort;
+          model[grant].finishing = 1'b1;
+          model[grant].job_in_flight = 1'b0;
+          aborts_issued++;
+        end else begin
+          stage_token.kind = TokJob;
+          stage_token.start = model[grant].start + JobSamples * model[grant].jobs;
+          model[grant].job_in_flight = 1'b1;
+          model[grant].jobs++;
+          if (watch_issue && grant == watch_ctx) begin
+            watch_lag   = write_count - stage_token.start;
+            watch_seen  = 1'b1;
+            watch_issue = 1'b0;
+          end
+        end
+      end
+      stage_valid = stage_next;
 
       // Pulses seen by the scheduler at this edge
       if (retire) begin
@@ -554,7 +575,8 @@ module tb_cbd_scheduler;
   end
 
   always @(posedge clk) begin
-    if (rst_n && (open_queue.size() != 0 || expect_valid) && cycle - last_token_cycle > StallLimit)
+    if (rst_n && (open_queue.size() != 0 || expect_valid || stage_valid) &&
+        cycle - last_token_cycle > StallLimit)
     begin
       $fatal(1, "tb_cbd_scheduler: no token for %0d cycles", StallLimit);
     end
@@ -668,7 +690,7 @@ module tb_cbd_scheduler;
     wait_quiet(600000);
     for (int c = 0; c < 5; c++) begin
       check(last_status(3 + 5 * c) == StatusOk, $sformatf("ctx %0d did not end as OK", 3 + 5 * c));
-      $display("tb_cbd_scheduler: ctx %0d catch-up %0d samples", 3 + 5 * c, catchup[3+5*c]);
+      $display("tb_cbd_scheduler: ctx %0d catch-up %0d samples", 3 + 5 * c, model[3+5*c].catchup);
     end
     check(live_marks == 5, $sformatf("%0d of 5 bursts reached the live edge", live_marks));
 
