@@ -627,6 +627,78 @@ module cbd_record_out #(
   queue_matches_owed_a :
   assert property (owed_q == int'(order_count_q) + int'(send_state_q != SendIdle))
   else $error("cbd_record_out: %0d finishes owed, %0d queued", owed_q, order_count_q);
+
+  // Records owed in finish order, kept apart from the finish queue, each with its context and
+  // its length in words
+  logic [ContextSlots-1:0] taken_q;  // finish taken since the init
+  logic [CtxW-1:0] expect_ctx_q[ContextSlots];
+  logic [15:0] expect_words_q[ContextSlots];
+  logic [CtxW-1:0] expect_head_q;
+  logic [CtxW:0] expect_count_q;
+  logic expect_push;
+  logic finish_bpsk;
+  logic [15:0] finish_words;
+
+  assign expect_push = finish_take &&
+      (!taken_q[finish_i.ctx] || (init_i && init_ctx_i == finish_i.ctx));
+  assign finish_bpsk = (finish_i.mode == cbd_pkg::ModeBpsk) || !Cfg.enable_qpsk;
+  assign finish_words = 16'(HeaderWords) +
+      (finish_bpsk ? (16'(finish_i.symbols) + 16'd7) >> 3 : (16'(finish_i.symbols) + 16'd3) >> 2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q        <= '0;
+      expect_head_q  <= '0;
+      expect_count_q <= '0;
+    end else begin
+      if (init_i) begin
+        taken_q[init_ctx_i] <= 1'b0;
+      end
+      if (expect_push) begin
+        taken_q[finish_i.ctx] <= 1'b1;
+        expect_ctx_q[expect_head_q+CtxW'(expect_count_q)] <= finish_i.ctx;
+        expect_words_q[expect_head_q+CtxW'(expect_count_q)] <= finish_words;
+      end
+      if (release_o) begin
+        expect_head_q <= expect_head_q + 1'b1;
+      end
+      expect_count_q <= expect_count_q + (CtxW + 1)'(expect_push) - (CtxW + 1)'(release_o);
+    end
+  end
+
+  word_owed_a :
+  assert property (m_axis_tvalid_o |-> expect_count_q != '0)
+  else $error("cbd_record_out: record word with no finish owed");
+
+  record_order_a :
+  assert property (out_pop && stream_words_q == '0 |->
+      m_axis_tdata_o[31:24] == Sync && m_axis_tdata_o[12:8] == expect_ctx_q[expect_head_q])
+  else
+    $error(
+        "cbd_record_out: record starts with %h, context %0d owed next",
+        m_axis_tdata_o,
+        expect_ctx_q[expect_head_q]
+    );
+
+  record_whole_a :
+  assert property (out_pop |->
+      m_axis_tlast_o == (stream_words_q == expect_words_q[expect_head_q] - 1'b1))
+  else
+    $error(
+        "cbd_record_out: tlast %0b on word %0d of %0d",
+        m_axis_tlast_o,
+        stream_words_q,
+        expect_words_q[expect_head_q]
+    );
+
+  release_with_last_a :
+  assert property (release_o |-> out_pop && m_axis_tlast_o &&
+      release_ctx_o == expect_ctx_q[expect_head_q])
+  else $error("cbd_record_out: release of context %0d off its last word", release_ctx_o);
+
+  nothing_lost_a :
+  assert property (int'(expect_count_q) == int'(order_count_q) + int'(send_state_q != SendIdle))
+  else $error("cbd_record_out: %0d records owed, %0d held", expect_count_q, order_count_q);
 `endif
 
 endmodule
