@@ -184,7 +184,7 @@ catch-up        20        write count at the init, replaced by the catch-up figu
 flags           6         busy, in flight, job in flight, finishing, overrun, live
 ==============  ========  ===============================================================
 
-The lag ``write count - S0`` is formed modulo 2^22. It is exact up to the abort point, because the init token's start is at most 2^21 samples behind the write count and the read position stays below 2^20. Once the abort point is passed, the overrun flag holds the abort request, so later wrapping of the lag is harmless. A job token's start sample is rebuilt as the write count at the grant minus the job's distance behind it, which is below the abort lag. An abort token carries a start of zero, because no stage reads it.
+The lag ``write count - S0`` is formed modulo 2^22. It is exact up to the abort point, because the init token's start is at most 2^21 samples behind the write count and the read position stays below 2^20. Once the abort point is passed, the overrun flag holds the abort request, so later wrapping of the lag is harmless. A job token's start sample lies less than the abort lag behind the write count at the grant. Its low 22 bits are the kept start plus the read position, and its high bits are those of the write count at the grant, less one where the low bits wrapped. An abort token carries a start of zero, because no stage reads it.
 
 The catch-up figure is below 2^20 samples. At the live edge fewer than 64 samples lie beyond the read position, which is at most ``64 (2^14 - 1)`` because the read offset does not wrap (frame sync ends every burst long before), and the write count at the init is at least S0. The field therefore holds the figure exactly, and no saturation is needed. It reads as zero while the live bit is clear.
 

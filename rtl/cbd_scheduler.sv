@@ -187,16 +187,19 @@ module cbd_scheduler #(
 
   // START SAMPLE
 
-  // A job's first sample is rebuilt from the write count at the grant and its distance behind
-  // it, which is below the abort lag. The context's start and offset hold still while its token
-  // is in flight.
+  // A job's first sample lies less than the abort lag behind the write count at the grant. Its
+  // low bits are the kept start plus the read position, and its high bits those of the write
+  // count, less one where the low bits wrapped. The context's start and offset hold still while
+  // its token is in flight.
   logic [LagW-1:0] pending_first;
-  logic [LagW-1:0] pending_distance;
+  logic pending_borrow;
+  logic [CountW-LagW-1:0] issue_high;
   token_t pending_token;
 
   assign pending_first = start_q[pending_ctx_q] +
       LagW'({offset_q[pending_ctx_q] - 1'b1, JobShift'(0)});
-  assign pending_distance = issue_count_q[LagW-1:0] - pending_first;
+  assign pending_borrow = issue_count_q[LagW-1:0] < pending_first;
+  assign issue_high = issue_count_q[CountW-1:LagW];
 
   always_comb begin
     pending_token = '0;
@@ -205,7 +208,7 @@ module cbd_scheduler #(
       pending_token.kind = TokAbort;
     end else begin
       pending_token.kind  = TokJob;
-      pending_token.start = issue_count_q - CountW'(pending_distance);
+      pending_token.start = {pending_borrow ? issue_high - 1'b1 : issue_high, pending_first};
     end
   end
 
