@@ -722,6 +722,16 @@ module tb_cbd_scheduler;
     check(jobs_done[4] == 0 && model[4].jobs == 0, "ctx 4 ran a job past its abort point");
     repeat (300) @(posedge clk);
 
+    // A burst that starts exactly at its abort point while the input is held is aborted
+    // without a job.
+    write_period = 0;
+    open_context(6, AbortLag, 1000);
+    opened++;
+    wait_quiet(100000);
+    check(last_status(6) == StatusOverrun && jobs_done[6] == 0 && model[6].jobs == 0,
+          "ctx 6 ran a job at its abort point");
+    repeat (300) @(posedge clk);
+
     // Lapped fetch: two backlogged bursts keep both job slots of the front full. The victim's
     // init retire is held until the front has just taken a job, so the victim's first job
     // goes out one sample before its abort point and waits a whole job while the input runs
