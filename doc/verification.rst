@@ -77,11 +77,17 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``formal-allocator``
      - ownership proof on a 4-context build by k-induction (depth 6)
      - one owner per context, tracked contexts busy, detections equal records plus drops plus busy
+   * - ``formal-scheduler``
+     - scheduler proofs by k-induction: tokens and grant bound on 4 contexts (depth 4), abort point and start samples on 2 contexts (depth 2)
+     - see the proofs below
+   * - ``formal-record``
+     - record unit, bounded proof to 24 cycles with finishes on 4 contexts
+     - see the proofs below
    * - ``test-regs``
      - every register, reset values, PSLVERR cases, W1C, counters and saturation, shadow and commit, tick snapshot, first cycle after reset, C header
      - every PSLVERR case, build without QPSK
    * - ``test-scheduler``
-     - one token in flight, round-robin, token order, lapped fetch at an accelerated rate, catch-up, clock gating
+     - one token in flight, round-robin, token order, issue stage, lapped fetch at an accelerated rate, catch-up, clock gating, the proof properties as assertions
      - void job, abort
    * - ``test-front``, ``test-front-macros``, ``test-front-model``
      - DDS, mixer and decimator against the spec's formulas and bit for bit against the model, frequency update at the job boundary, init clearing state
@@ -104,6 +110,83 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``coverage`` (longer run)
      - every top-level test in the Verilator build with line and branch coverage
      - 90% of RTL lines and branches
+
+Formal proofs
+-------------
+
+SymbiYosys proves at small sizes what simulation reaches least often. Each harness in ``formal/`` drives its unit from free inputs that keep to the unit's interface rules and checks immediate assertions. ``make formal`` runs every proof together with the bounded and reachability runs below. The allocator proof is described with its test above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 28 44
+
+   * - Target (task)
+     - Size and method
+     - Properties
+   * - ``formal-scheduler`` (tokens)
+     - 4 contexts, k-induction, depth 4
+     - one token per context from grant to retire, and a context with a job or an abort due is passed over by fewer than 4 grants
+   * - ``formal-scheduler`` (pointers)
+     - 2 contexts, 256-sample ring, k-induction, depth 2
+     - a job is issued only once it is written and before its abort point, an abort only after it, and every job token carries the start of its job
+   * - ``formal-scheduler-bmc`` (bmc)
+     - 2 contexts, bounded to 8 cycles
+     - all of the above, without the harness invariants
+   * - ``formal-record`` (bmc)
+     - finishes on 4 contexts of up to 12 symbols, bounded to 24 cycles
+     - words only while a record is owed, records in finish order under their own context, tlast on the last word of each record and on no other, the release with that word only and for that context, and every owed record held by the unit, so none is lost and a second finish of a context adds none
+   * - ``formal-scheduler-cover``, ``formal-record-cover``
+     - depth 24 and 28
+     - job, abort, a job one sample before the abort point, contested grant, a context passed over three times, live edge, one and two records owed, duplicate finish, record with soft values, the first word of a second record
+
+The scheduler harness assumes at most one sample per cycle, a write count that starts anywhere and does not wrap, init tokens for idle contexts within 2^21 samples of the write count, retires only of tokens that have left, releases only of finished contexts with no token out, and fewer than 2^14 - 1 jobs per burst. The induction tasks add invariants that tie the registered compares, the kept start bits and the token's place to the harness's own full start samples. The pointer task runs on two contexts because each context's pointers are independent and the proof takes about six minutes.
+
+The record harness reads zero from the record RAM banks, because no control path reads them, so soft-value content is left to ``test-record``. The record proof is bounded because induction would need invariants over the finish queue and the header RAM. 24 cycles hold one whole record and the first word of the next (``second_record_c`` is reached in step 23).
+
+Every property is also a concurrent assertion at the end of ``cbd_scheduler`` or ``cbd_record_out``, and runs in ``test-scheduler``, ``test-record`` and the top-level tests. We planted one fault for each property in a copy of the RTL and ran the bounded proof and the unit test on it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Planted fault
+     - Proof fails at
+     - Simulation fails at
+   * - a job let through at the abort point when no sample arrives in that cycle
+     - ``job_before_abort_point_a``
+     - ``job_before_abort_point_a``
+   * - an abort one sample before the abort point
+     - ``abort_after_abort_point_a``
+     - not reached by ``test-scheduler``
+   * - a job token that starts one job late
+     - ``token_start_a``
+     - ``token_start_a``
+   * - a grant to a context with a token in flight (as row m29)
+     - ``issue_single_a``
+     - ``one_token_in_flight_a``
+   * - an issue stage that never empties, so a token is sent twice
+     - ``token_single_a``
+     - ``one_token_out_a``
+   * - a fixed-priority grant
+     - see below
+     - ``grant_within_a``, once the testbench's error limit is lifted
+   * - an order queue read pointer that steps by two
+     - ``first_word_a``
+     - ``record_order_a``, ``record_whole_a``, ``release_with_last_a``
+   * - one soft-value word too many
+     - ``tlast_position_a``
+     - ``record_whole_a``
+   * - a release on every word
+     - ``release_last_word_a``
+     - ``release_with_last_a``, ``nothing_lost_a``, ``word_owed_a``
+   * - a second finish of a context kept
+     - ``owed_held_a``
+     - ``nothing_lost_a``
+   * - finishes of odd contexts dropped
+     - ``owed_held_a``
+     - ``nothing_lost_a``
+
+The faults were planted by hand in copies under ``build/`` and run with the ``bmc`` task of each harness and the unit test. The fixed-priority grant needs about ten cycles on two contexts, and the bounded run had not reached that depth after several minutes, so that property was shown to fail in simulation only. The early abort needs a sample to arrive in the one cycle where the context is one sample short of its abort point, which ``test-scheduler`` does not arrange, so that assertion is covered by the proof alone.
 
 Invariants
 ----------

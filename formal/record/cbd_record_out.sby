@@ -1,0 +1,26 @@
+# Record unit with finishes on four contexts.
+# bmc: record order, whole records, release and owed records, bounded to 24 cycles.
+# cover: reachability, depth 28.
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 28
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS cbd_pkg.sv cbd_sram_2p.sv cbd_sram_1p.sv cbd_record_out.sv cbd_record_out_formal.sv --top cbd_record_out_formal
+prep -top cbd_record_out_formal
+
+[files]
+rtl/cbd_pkg.sv
+rtl/cbd_sram_2p.sv
+formal/record/cbd_sram_1p.sv
+rtl/cbd_record_out.sv
+formal/record/cbd_record_out_formal.sv
