@@ -132,6 +132,9 @@ SymbiYosys proves at small sizes what simulation reaches least often. Each harne
    * - ``formal-scheduler-bmc`` (bmc)
      - 2 contexts, bounded to 8 cycles
      - all of the above, without the harness invariants
+   * - ``formal-scheduler-bmc`` (bmc_tokens)
+     - 4 contexts, bounded to 24 cycles
+     - one token per context and the grant bound, without the harness invariants
    * - ``formal-record`` (bmc)
      - finishes on 4 contexts of up to 12 symbols, bounded to 24 cycles
      - words only while a record is owed, records in finish order under their own context, tlast on the last word of each record and on no other, the release with that word only and for that context, and every owed record held by the unit, so none is lost and a second finish of a context adds none
@@ -168,7 +171,7 @@ Every property is also a concurrent assertion at the end of ``cbd_scheduler`` or
      - ``token_single_a``
      - ``one_token_out_a``
    * - a fixed-priority grant
-     - see below
+     - ``grant_within_a`` (bmc_tokens, step 11)
      - ``grant_within_a``, once the testbench's error limit is lifted
    * - an order queue read pointer that steps by two
      - ``first_word_a``
@@ -186,7 +189,7 @@ Every property is also a concurrent assertion at the end of ``cbd_scheduler`` or
      - ``owed_held_a``
      - ``nothing_lost_a``
 
-The faults were planted by hand in copies under ``build/`` and run with the ``bmc`` task of each harness and the unit test. The fixed-priority grant needs about ten cycles on two contexts, and the bounded run had not reached that depth after several minutes, so that property was shown to fail in simulation only. The early abort needs a sample to arrive in the one cycle where the context is one sample short of its abort point, which ``test-scheduler`` does not arrange, so that assertion is covered by the proof alone.
+The faults were planted by hand in copies under ``build/`` and run with the bounded tasks of each harness and the unit test. The fixed-priority grant cannot starve a context on two contexts, because a granted context stays in flight for several cycles, so it was run on four. The early abort needs a sample to arrive in the one cycle where the context is one sample short of its abort point, which ``test-scheduler`` does not arrange, so that assertion is covered by the proof alone.
 
 Invariants
 ----------

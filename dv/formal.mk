@@ -30,6 +30,7 @@ formal-scheduler:
 formal-scheduler-bmc:
 	mkdir -p $(BUILD)/formal
 	$(SBY) -f -d $(BUILD)/formal/scheduler_bmc formal/scheduler/cbd_scheduler.sby bmc
+	$(SBY) -f -d $(BUILD)/formal/scheduler_bmc_tokens formal/scheduler/cbd_scheduler.sby bmc_tokens
 
 formal-scheduler-cover:
 	mkdir -p $(BUILD)/formal
