@@ -142,6 +142,17 @@ package cbd_tb_pkg;
     int w
   );
   import "DPI-C" function void cbd_model_record_pop();
+  import "DPI-C" function int cbd_model_token_count();
+  import "DPI-C" function longint cbd_model_token(
+    int n,
+    int field
+  );
+
+  // Fields of cbd_model_token
+  localparam int TokenFrame = 0;
+  localparam int TokenCtx = 1;
+  localparam int TokenStart = 2;
+  localparam int TokenRate = 5;
 
   // TIMING
   localparam int unsigned NominalSpacing = 833;

@@ -517,6 +517,7 @@ module tb_cbd_top;
   logic [31:0] apb_rdata;
   bit apb_err;
   bit compare_timed_reads;  // timed registers are compared with the model only at quiescence
+  longint unsigned apb_complete_cycle;  // edge that completed the last transfer
 
   // Completion of a transfer, with the model's view of it
   function automatic void apb_complete(bit sample_now);
@@ -526,6 +527,7 @@ module tb_cbd_top;
     apb_rdata = prdata;
     apb_err   = pslverr;
     apb_done  = 1'b1;
+    apb_complete_cycle = cycle;
     if (pwrite) begin
       model_err = cbd_model_apb_write_strb(int'(paddr), int'(pwdata), int'(pstrb), sample_count,
                                            int'(in_tick));
@@ -685,6 +687,14 @@ module tb_cbd_top;
     end
   end
 
+  // Control outputs just before the first reset, for the random-start test
+  logic [4:0] outputs_at_start;
+
+  initial begin : start_outputs
+    #(ClockPeriod / 32);
+    outputs_at_start = {s_axis_tready, m_axis_tvalid, pready, pslverr, irq};
+  end
+
   // PORT ASSERTIONS
 
   in_reset_quiet_a :
@@ -708,6 +718,9 @@ module tb_cbd_top;
       {prdata, pslverr}
   ))
   else tb_error("prdata_o or pslverr_o unknown in an access phase");
+
+  // A reset pulse can fall between two edges, so the first-cycle bookkeeping restarts here too
+  always @(negedge rst_n) out_of_reset_seen = 1'b0;
 
   // The reset is asynchronous, so the ports must be quiet before the next clock edge
   always @(negedge rst_n) begin
@@ -1006,6 +1019,13 @@ module tb_cbd_top;
 
   initial begin : run
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "tb_cbd_top: no +TEST given");
+`ifdef CBD_NO_QPSK
+    if (BuildQpsk) $fatal(1, "tb_cbd_top: CBD_NO_QPSK is defined but the configuration has QPSK");
+`endif
+`ifdef CBD_NO_ESN0
+    if (BuildEsn0) $fatal(1, "tb_cbd_top: CBD_NO_ESN0 is defined but the configuration has Es/N0");
+`endif
+    tb_info($sformatf("build with QPSK %b, with Es/N0 %b", BuildQpsk, BuildEsn0));
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     test_random = new(test_name);
     source_random = new({test_name, "_source"});

@@ -49,6 +49,24 @@ task automatic read_check(logic [11:0] addr, logic [31:0] expected, string what)
     tb_error($sformatf("%s: read %08h, expected %08h", what, value, expected));
 endtask
 
+// Every readable register against its reset value, except those named in skip
+task automatic check_reset_values(string what, logic [11:0] skip[$] = {});
+  reg_info_t registers[$];
+  register_table(BuildQpsk, BuildEsn0, registers);
+  foreach (registers[r]) begin
+    logic [31:0] value;
+    logic [31:0] expected = registers[r].reset;
+    if (registers[r].access == AccessWo || registers[r].addr inside {skip}) continue;
+    if (registers[r].addr >= RegSegLow && registers[r].addr < RegSegCommit &&
+        registers[r].addr[3:2] != 2'd2)
+      expected = {{16{expected[15]}}, expected[15:0]};
+    reg_read(registers[r].addr, value);
+    if (value !== expected)
+      tb_error($sformatf("%s: %s reads %08h, reset value %08h", what, registers[r].name, value,
+                         expected));
+  end
+endtask
+
 `include "cbd_test_modes.svh"
 `include "cbd_test_moderate.svh"
 `include "cbd_test_lost.svh"
