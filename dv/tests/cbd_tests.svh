@@ -82,6 +82,7 @@ endtask
 `include "cbd_test_oqpsk_timing.svh"
 `include "cbd_test_capacity.svh"
 `include "cbd_test_adjacent_bins.svh"
+`include "cbd_test_ring_wrap.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -104,6 +105,7 @@ task automatic run_test(string name);
     "capacity": test_capacity(seed_name, 6);
     "capacity_close": test_capacity(seed_name, 3);
     "adjacent_bins": test_adjacent_bins(seed_name);
+    "ring_wrap": test_ring_wrap(seed_name);
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
