@@ -83,6 +83,7 @@ endtask
 `include "cbd_test_capacity.svh"
 `include "cbd_test_adjacent_bins.svh"
 `include "cbd_test_ring_wrap.svh"
+`include "cbd_test_band_edge.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -106,6 +107,7 @@ task automatic run_test(string name);
     "capacity_close": test_capacity(seed_name, 3);
     "adjacent_bins": test_adjacent_bins(seed_name);
     "ring_wrap": test_ring_wrap(seed_name);
+    "band_edge": test_band_edge(seed_name);
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
