@@ -84,6 +84,7 @@ endtask
 `include "cbd_test_adjacent_bins.svh"
 `include "cbd_test_ring_wrap.svh"
 `include "cbd_test_band_edge.svh"
+`include "cbd_test_stop_early.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -108,6 +109,7 @@ task automatic run_test(string name);
     "adjacent_bins": test_adjacent_bins(seed_name);
     "ring_wrap": test_ring_wrap(seed_name);
     "band_edge": test_band_edge(seed_name);
+    "stop_early": test_stop_early(seed_name);
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
