@@ -22,12 +22,12 @@ task automatic test_adjacent_bins(string seed_name);
 
     read_timed(opening);
     for (int k = 0; k < 2; k++) begin
+      longint offset = k == 0 ? longint'(test_random.range(40)) :
+          longint'(test_random.range(120, 60));
       burst[k] = add_burst(
           0,
           4800,
-          chan_offset + FrameStep * hop + (k == 0 ? test_random.range(40) : test_random.range(
-              120, 60
-          )),
+          chan_offset + FrameStep * hop + offset,
           low + spacing[pair] * k,
           Payload,
           25.0,

@@ -87,14 +87,14 @@ task automatic test_ring_wrap(string seed_name);
   // A BPSK burst at 4,800 baud for the first wrap, QPSK at 2,400 baud for the second
   for (int b = 0; b < WrapBursts; b++) begin
     real sps = b == 0 ? 16.0 : 32.0;
-    wrap[b] = longint'(RingDepth) * (b + 1);
+    wrap[b] = longint'(RingDepth) * (longint'(b) + 1);
     target[b] = (wrap[b] - 256) / FrameStep;
     bursts[b].mode = b;
     bursts[b].rate = b == 0 ? 4800 : 2400;
     bursts[b].frequency = b == 0 ? random_real(-9000.0, -5000.0) : random_real(5000.0, 9000.0);
     bursts[b].timing = random_real(0.0, sps);
     bursts[b].phase = random_real(0.0, 360.0);
-    bursts[b].start = FrameStep * (target[b] - (b == 0 ? 10 : 16)) + test_random.range(127);
+    bursts[b].start = FrameStep * (target[b] - (b == 0 ? 10 : 16)) + longint'(test_random.range(127));
   end
 
   // Starts moved frame by frame until the model confirms each burst in its target frame
