@@ -85,6 +85,7 @@ endtask
 `include "cbd_test_ring_wrap.svh"
 `include "cbd_test_band_edge.svh"
 `include "cbd_test_stop_early.svh"
+`include "cbd_test_stall_ring.svh"
 `include "cbd_test_reset_idle.svh"
 
 task automatic run_test(string name);
@@ -111,6 +112,7 @@ task automatic run_test(string name);
     "ring_wrap": test_ring_wrap(seed_name);
     "band_edge": test_band_edge(seed_name);
     "stop_early": test_stop_early(seed_name);
+    "stall_ring": test_stall_ring(seed_name);
     "reset_idle": test_reset_idle(seed_name);
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
