@@ -32,6 +32,24 @@ endef
 $(foreach test,$(TB_TESTS) $(TB_KNOWN_ISSUES),$(eval $(call tb_test_rule,$(test))))
 
 TESTS += $(addprefix test-top-,$(TB_TESTS))
+
+# Reduced builds, each against the model reset with the same options
+TB_BUILD_TESTS := modes-4800 modes-2400 moderate
+TB_REDUCED_BUILDS := no_qpsk no_esn0
+TB_BUILD_TARGETS :=
+
+define tb_build_rule
+.PHONY: test-top-$(subst _,-,$(1))-$(2)
+test-top-$(subst _,-,$(1))-$(2): tb-dut
+	@mkdir -p $$(TB_OUT)
+	$$(SIM_RUN) $$(DEFINES_$(1)) $$(TB_SIM_ARGS) +TEST=$(subst -,_,$(2)) \
+		+SEED_NAME=top_$(subst -,_,$(2)) 2>&1 | tee $$(TB_OUT)/$(subst _,-,$(1))-$(2).log
+TB_BUILD_TARGETS += test-top-$(subst _,-,$(1))-$(2)
+endef
+
+$(foreach build,$(TB_REDUCED_BUILDS),$(foreach test,$(TB_BUILD_TESTS),$(eval $(call tb_build_rule,$(build),$(test)))))
+
+TESTS += $(TB_BUILD_TARGETS)
 KNOWN_ISSUES += $(addprefix test-top-,$(TB_KNOWN_ISSUES))
 
 .PHONY: tb-dut tb-verilator tb-verilator-run

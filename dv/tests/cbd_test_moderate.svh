@@ -29,7 +29,7 @@ task automatic test_moderate(string seed_name);
     int  n = order[k];
     real sps = real'(SampleRate) / real'(rate[n]);
     burst[k] = add_burst(
-        mode[n],
+        BuildQpsk ? mode[n] : 0,
         rate[n],
         3000 + 3500 * k,
         random_real(

@@ -18,12 +18,17 @@ task automatic test_modes(string seed_name, int rate);
 
   begin_test(seed_name, 100.0, samples * ScannerSpacing * 2 + 8_000_000);
   truth_check_on = 1'b1;
+  check_reset_values("after the first reset");
   three_mode_segments(rate, payload);
   reg_write(RegIrqMask, 1 << IrqRecord);
 
+  // Without QPSK the segments written with modes 1 and 2 read back as BPSK and take BPSK bursts
+  read_check(RegBuild, build_value(BuildQpsk, BuildEsn0), "BUILD");
+  read_check(RegSegCfg + 12'h10, {4'h0, 12'(payload), 12'h0, rate == 4800, BuildQpsk ? 2'd1 : 2'd0,
+                                  1'b1}, "SEG_CFG[1]");
   for (int m = 0; m < 3; m++) begin
     burst[m] = add_burst(
-        m,
+        BuildQpsk ? m : 0,
         rate,
         3000 + 300 * m,
         frequency[m] + random_real(
@@ -47,7 +52,7 @@ task automatic test_modes(string seed_name, int rate);
   for (int m = 0; m < 3; m++) begin
     if (records_of_burst(burst[m], RecordOk) != 1)
       tb_error($sformatf(
-               "burst %0d (mode %0d) has %0d OK records, expected 1",
+               "burst %0d (segment %0d) has %0d OK records, expected 1",
                burst[m],
                m,
                records_of_burst(
