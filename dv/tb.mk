@@ -50,6 +50,17 @@ endef
 $(foreach build,$(TB_REDUCED_BUILDS),$(foreach test,$(TB_BUILD_TESTS),$(eval $(call tb_build_rule,$(build),$(test)))))
 
 TESTS += $(TB_BUILD_TARGETS)
+
+# Every RTL module starts from random two-state values, flops and RAMs alike
+TB_RANDOM_MODULES = $(filter-out %_pkg,$(basename $(notdir $(shell cat $(RTL_LIST)))))
+
+.PHONY: test-top-random-start
+test-top-random-start: tb-dut
+	@mkdir -p $(TB_OUT)
+	$(SIM_RUN) $(call sim_random_start,$(TB_RANDOM_MODULES)) $(TB_SIM_ARGS) +TEST=random_start \
+		+SEED_NAME=top_random_start 2>&1 | tee $(TB_OUT)/random-start.log
+
+TESTS += test-top-random-start
 KNOWN_ISSUES += $(addprefix test-top-,$(TB_KNOWN_ISSUES))
 
 .PHONY: tb-dut tb-verilator tb-verilator-run

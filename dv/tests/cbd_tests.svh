@@ -87,6 +87,7 @@ endtask
 `include "cbd_test_stop_early.svh"
 `include "cbd_test_stall_ring.svh"
 `include "cbd_test_reset_idle.svh"
+`include "cbd_test_random_start.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -114,6 +115,7 @@ task automatic run_test(string name);
     "stop_early": test_stop_early(seed_name);
     "stall_ring": test_stall_ring(seed_name);
     "reset_idle": test_reset_idle(seed_name);
+    "random_start": test_random_start(seed_name);
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
