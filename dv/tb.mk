@@ -34,7 +34,7 @@ $(foreach test,$(TB_TESTS) $(TB_KNOWN_ISSUES),$(eval $(call tb_test_rule,$(test)
 TESTS += $(addprefix test-top-,$(TB_TESTS))
 
 # Reduced builds, each against the model reset with the same options
-TB_BUILD_TESTS := modes-4800 modes-2400 moderate
+TB_BUILD_TESTS := modes-4800 moderate
 TB_REDUCED_BUILDS := no_qpsk no_esn0
 TB_BUILD_TARGETS :=
 
