@@ -2,6 +2,7 @@
 task automatic test_drop(string seed_name);
   real frequency[33];
   logic [31:0] value;
+  int late;
 
   set_spacing(416);
   begin_test(seed_name, 60.0, 26_000 * 416 * 2 + 12_000_000);
@@ -16,7 +17,7 @@ task automatic test_drop(string seed_name);
   end
   for (int k = 0; k < 33; k++) begin
     int slot = (k * 17) % 33;  // the late carrier sits mid-band
-    void'(add_burst(
+    int b = add_burst(
         0,
         2400,
         k == 32 ? 6000 : 3000 + 40 * k,
@@ -30,7 +31,8 @@ task automatic test_drop(string seed_name);
         0.0,
         random_real(
             0.0, 360.0)
-    ));
+    );
+    if (k == 32) late = b;
   end
   wait_samples(latest_burst_end() + 3000);
   quiesce(8_000_000);
@@ -40,4 +42,27 @@ task automatic test_drop(string seed_name);
   if (dut_records.size() != 32) tb_error($sformatf("%0d records, expected 32", dut_records.size()));
   if (record_near(frequency[(32*17)%33], 500.0) != null)
     tb_error($sformatf("the late carrier at %.0f Hz has a record", frequency[(32*17)%33]));
+
+  // The late carrier outlasts the first release, so a context was free while it was still seen
+  reg_read(RegCntDetect, value);
+  if (value != 33) tb_error($sformatf("CNT_DETECT is %0d, expected 33", value));
+  reg_read(RegIrqStatus, value);
+  if (!value[IrqDrop]) tb_error($sformatf("IRQ_STATUS %08h without the drop bit", value));
+  if (dut_records.size() > 0 &&
+      cbd_chan_burst_end(chan, late) - chan_offset <= dut_records[0].stamp + 4 * FrameStep)
+    tb_error($sformatf(
+             "the late carrier ends at sample %0d, before the first release at %0d",
+             cbd_chan_burst_end(
+                 chan, late
+             ) - chan_offset,
+             dut_records[0].stamp
+             ));
+  else if (dut_records.size() > 0)
+    tb_info($sformatf(
+            "first release at sample %0d, late carrier seen until sample %0d",
+            dut_records[0].stamp,
+            cbd_chan_burst_end(
+                chan, late
+            ) - chan_offset
+            ));
 endtask
