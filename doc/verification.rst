@@ -98,6 +98,33 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-*``
      - top level against the model: each mode and rate, moderate Eb/N0 with offsets, LOST, NO_UW, back-pressure, registers, reset in traffic, register writes in flight, long burst, drops, noise with bursts, 32 bursts at the nominal rate
      - records word for word, counters and invariants at quiescence, catch-up within 3,072 samples at the nominal rate
+   * - ``test-top-drop``
+     - 33 carriers at 2,400 baud, the last confirmed with every context owned
+     - one drop and the drop interrupt, 33 detections, no record of the dropped carrier although it is still seen after the first release
+   * - ``test-top-adjacent-bins``
+     - two BPSK bursts 300 Hz apart, then two 600 Hz apart, each pair starting within one 128-sample hop
+     - records word for word, detections equal records plus drops for each pair, outcome reported (one detection at 300 Hz, two at 600 Hz with the seed of ``make test``)
+   * - ``test-top-ring-wrap``
+     - a BPSK burst at 4,800 baud confirmed in frame 62 and a QPSK burst at 2,400 baud in frame 126, whose ticks write samples 8,191 and 16,383, with start samples before the wrap
+     - frame and start of each allocation from the model's init tokens, payload equal to the transmitted bits
+   * - ``test-top-band-edge``
+     - six rounds of two bursts at -14 kHz and +14 kHz with a 100 Hz/s ramp outward, segments rewritten and committed between rounds
+     - every mode at both rates on each edge, payload equal to the transmitted bits
+   * - ``test-top-stop-early``
+     - carriers that stop at symbol 112 (carrier part, QPSK at 2,400 baud), 144 (alternating part, BPSK at 4,800), 168 (8 UW symbols, OQPSK at 4,800) and 189 (29 UW symbols, BPSK at 2,400)
+     - NO_UW with 8 words and no timestamp or Es/N0 for the first three, LOST with 256 symbols at the first pilot block for the last
+   * - ``test-top-stall-ring``
+     - 32 short bursts finish while the record sink is stalled for more than 22,000 samples, two more carriers arrive, then the sink resumes and a new burst follows
+     - every context owned and a record pending during the stall, no OVERRUN, two drops and the drop interrupt, records whole and in finish order, payload equal to the transmitted bits, allocation after the stall
+   * - ``test-top-reset-idle``
+     - resets of an idle block with changed registers and the interrupt raised: two cycles long, and a pulse of a quarter cycle between two rising edges
+     - ports quiet in reset, every register at its reset value, a write set up in the first cycle after reset and sample 0 accepted in that cycle, records after the last reset
+   * - ``test-top-random-start``
+     - every flop and RAM of the block starts from random two-state values, then the modes test at 4,800 baud
+     - ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` low through reset, every register at its reset value, first records word for word and equal to the transmitted bits
+   * - ``test-top-no-qpsk-*``, ``test-top-no-esn0-*``
+     - the modes test at 4,800 baud and the moderate test (both rates) in the builds with ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``, against the model reset with the same options
+     - ``BUILD`` value, segments written with QPSK modes read back as BPSK and take BPSK bursts, Es/N0 field zero
    * - ``mutants``
      - planted faults from ``dv/mutants/table.tsv``, each run against its test on a copy
      - every row killed, proved equivalent (``mutant-proofs``, outside ``make test``) or waived
