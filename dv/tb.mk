@@ -12,7 +12,8 @@ TB_SIM_ARGS = -f $(RTL_LIST) $(TB_INCLUDES) $(TB_SOURCES) $(TB_C) --top $(TB_TOP
 
 # Tests in make test, and known issues
 TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burst noise \
-	backpressure oqpsk-timing drop nominal capacity
+	backpressure oqpsk-timing drop nominal capacity adjacent-bins ring-wrap band-edge stop-early \
+	stall-ring reset-idle
 
 # The run with starts spread over three frames loses one of its 32 bursts: its neighbours'
 # preamble lines hide its carrier before the tenth frame after its first sighting, so it is never
@@ -31,6 +32,35 @@ endef
 $(foreach test,$(TB_TESTS) $(TB_KNOWN_ISSUES),$(eval $(call tb_test_rule,$(test))))
 
 TESTS += $(addprefix test-top-,$(TB_TESTS))
+
+# Reduced builds, each against the model reset with the same options
+TB_BUILD_TESTS := modes-4800 moderate
+TB_REDUCED_BUILDS := no_qpsk no_esn0
+TB_BUILD_TARGETS :=
+
+define tb_build_rule
+.PHONY: test-top-$(subst _,-,$(1))-$(2)
+test-top-$(subst _,-,$(1))-$(2): tb-dut
+	@mkdir -p $$(TB_OUT)
+	$$(SIM_RUN) $$(DEFINES_$(1)) $$(TB_SIM_ARGS) +TEST=$(subst -,_,$(2)) \
+		+SEED_NAME=top_$(subst -,_,$(2)) 2>&1 | tee $$(TB_OUT)/$(subst _,-,$(1))-$(2).log
+TB_BUILD_TARGETS += test-top-$(subst _,-,$(1))-$(2)
+endef
+
+$(foreach build,$(TB_REDUCED_BUILDS),$(foreach test,$(TB_BUILD_TESTS),$(eval $(call tb_build_rule,$(build),$(test)))))
+
+TESTS += $(TB_BUILD_TARGETS)
+
+# Every RTL module starts from random two-state values, flops and RAMs alike
+TB_RANDOM_MODULES = $(filter-out %_pkg,$(basename $(notdir $(shell cat $(RTL_LIST)))))
+
+.PHONY: test-top-random-start
+test-top-random-start: tb-dut
+	@mkdir -p $(TB_OUT)
+	$(SIM_RUN) $(call sim_random_start,$(TB_RANDOM_MODULES)) $(TB_SIM_ARGS) +TEST=random_start \
+		+SEED_NAME=top_random_start 2>&1 | tee $(TB_OUT)/random-start.log
+
+TESTS += test-top-random-start
 KNOWN_ISSUES += $(addprefix test-top-,$(TB_KNOWN_ISSUES))
 
 # Tests on the PDK's SRAM macro models. Only there do the two-port RAMs leave a read of the

@@ -49,6 +49,24 @@ task automatic read_check(logic [11:0] addr, logic [31:0] expected, string what)
     tb_error($sformatf("%s: read %08h, expected %08h", what, value, expected));
 endtask
 
+// Every readable register against its reset value, except those named in skip
+task automatic check_reset_values(string what, logic [11:0] skip[$] = {});
+  reg_info_t registers[$];
+  register_table(BuildQpsk, BuildEsn0, registers);
+  foreach (registers[r]) begin
+    logic [31:0] value;
+    logic [31:0] expected = registers[r].reset;
+    if (registers[r].access == AccessWo || registers[r].addr inside {skip}) continue;
+    if (registers[r].addr >= RegSegLow && registers[r].addr < RegSegCommit &&
+        registers[r].addr[3:2] != 2'd2)
+      expected = {{16{expected[15]}}, expected[15:0]};
+    reg_read(registers[r].addr, value);
+    if (value !== expected)
+      tb_error($sformatf("%s: %s reads %08h, reset value %08h", what, registers[r].name, value,
+                         expected));
+  end
+endtask
+
 `include "cbd_test_modes.svh"
 `include "cbd_test_moderate.svh"
 `include "cbd_test_lost.svh"
@@ -63,6 +81,13 @@ endtask
 `include "cbd_test_nominal.svh"
 `include "cbd_test_oqpsk_timing.svh"
 `include "cbd_test_capacity.svh"
+`include "cbd_test_adjacent_bins.svh"
+`include "cbd_test_ring_wrap.svh"
+`include "cbd_test_band_edge.svh"
+`include "cbd_test_stop_early.svh"
+`include "cbd_test_stall_ring.svh"
+`include "cbd_test_reset_idle.svh"
+`include "cbd_test_random_start.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -84,6 +109,13 @@ task automatic run_test(string name);
     "oqpsk_timing": test_oqpsk_timing(seed_name);
     "capacity": test_capacity(seed_name, 6);
     "capacity_close": test_capacity(seed_name, 3);
+    "adjacent_bins": test_adjacent_bins(seed_name);
+    "ring_wrap": test_ring_wrap(seed_name);
+    "band_edge": test_band_edge(seed_name);
+    "stop_early": test_stop_early(seed_name);
+    "stall_ring": test_stall_ring(seed_name);
+    "reset_idle": test_reset_idle(seed_name);
+    "random_start": test_random_start(seed_name);
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
