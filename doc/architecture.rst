@@ -31,7 +31,7 @@ Unit                   Job                                                      
 ``cbd_frame_sync``     UW search, Es/N0, pilots, end of burst, soft values             correlation window, counters
 ``cbd_record_out``     record SRAM, header, output stream, release                     32 x 2048 x 8 bits
 ``cbd_regs``           APB4 registers, counters, interrupt                             flops
-``cbd_idle_ctrl``      clock gates and RAM enables of the idle pipeline                flops
+``cbd_idle_ctrl``      clock gates of the scheduler, front, back, frame sync, record   none
 =====================  ==============================================================  =========================================
 
 ``cbd_back`` keeps the context state, the state RAM and the job sequence. Its loop datapath ``cbd_back_datapath`` holds ``cbd_matched_filter``, ``cbd_timing``, ``cbd_carrier`` and the two multipliers they share, and ``cbd_carrier_estimate`` forms the frequency, phase and amplitude estimates at the end of a job for ``cbd_carrier``. The correlator of ``cbd_frame_sync`` is ``cbd_sync_correlator``. Shared arithmetic sits in ``cbd_cordic``, ``cbd_divider`` and ``cbd_log2``.
@@ -217,8 +217,8 @@ frame sync, record unit        init of a context           context             p
 frame sync, record unit        finish with header fields   ``header_t``        valid/ready
 scheduler, record unit         catch-up per context        32 x 20 bits        level
 record unit, allocator, sched  release                     context             pulse
-scheduler, idle control        busy and in-flight sets     32 + 32 bits        level
-idle control, pipeline units   RAM enable                  1 bit               level
+units, idle control            activity, valids, pulses    bits                level
+idle control, pipeline units   gated clock                 1 bit               clock
 units, registers               counter and irq events      bits                pulses
 =============================  ==========================  ==================  ===========================================
 
@@ -467,7 +467,209 @@ Each context owns a 2,048-entry region of the record SRAM, one byte per symbol (
 Idle control
 ------------
 
-When no context is busy and no record is pending, the clocks of the scheduler, front, back, frame sync and record unit are gated and their RAM enables are held low. Only the ring and the scanner run, and the scanner is gated between frames. An init token wakes the pipeline.
+The RTL today has two clock gates. ``cbd_idle_ctrl`` holds one gate for the whole job pipeline (scheduler, front, back, frame sync and record unit). Its enable is high while the scheduler holds a busy context or a token in flight, while the record unit holds a finish or a record, or while the allocator offers an init token, and the same level (``pipe_ram_enable``) is ANDed into the RAM enables of the front, the back and the matched filter. The scanner gates its FFT and bin pass with a gate of its own (enable ``busy_q || start``) and keeps its frame control and peak FIFO on ``clk_i``. The ring, the allocator and the register file run on ``clk_i``, and ``cbd_top`` ties ``test_en_i`` of both gates low. The split into unit domains and register banks below is specified but not yet built.
+
+With that gating ``make power`` puts the empty band at 27.6% of the 32-burst load (37.5 mW against 135.8 mW at the typical corner), where the limit is 20%. The allocator (21.3 mW, 62% of its flops being the tone table) and the register file (6.5 mW) draw it on the free-running clock. The scanner adds 9.1 mW, because the noise test runs near the scanner rate, where the engine works half of the time. At the nominal rate the scanner draws 2.3 mW and the empty band 22.6% of the load.
+
+A single burst at the live edge needs one job of about 700 cycles every 64 samples, that is every 53,333 cycles at the nominal rate, and the scanner works about 5,700 of every 106,667 cycles. We therefore gate each unit by its own work and each register bank by its own writes, not the whole pipeline by the busy set.
+
+Every gate is a ``cbd_clock_gate`` fed directly from ``clk_i``, so no gate drives another and every gated clock has the same insertion depth. The gate latches its enable while ``clk_i`` is low, so an enable that is high in cycle n lets through the rising edge that ends cycle n. The ring, the reset synchronizer, the APB ready and the enable logic itself stay on the free-running clock. Synthesis inserts no gates of its own. ``cbd_top`` drives ``test_en_i`` of every gate from one net, ``gate_test_en``, tied low. It is not a port, and the open runs force it high from the testbench (see "Assertions").
+
+Unit domains
+~~~~~~~~~~~~
+
+A unit domain holds all flops of a unit except its gated banks. Its enable is the OR of every valid and pulse that enters the unit and of the unit's own active term, all taken in the same cycle. The active term is high while the unit holds any work: an accepted token or beat not yet passed on, a ring read not yet answered, an output valid not yet taken, a pulse or event register that must return to zero, or a state other than idle. The enables are formed in ``cbd_idle_ctrl``, except those of the scanner and the allocator, which are formed in their own modules. Every enable is a function of flops alone (see "Wake-up").
+
+=============  ==========================================  ================================================================
+Domain         Flops                                       Enable
+=============  ==========================================  ================================================================
+``sched``      ``cbd_scheduler`` control and status        ``|busy_q``, ``init_valid``, ``retire``, ``finishing``
+``front``      ``cbd_front``, ``cbd_front_lane``           ``job_valid``, ``freq_update``, ``front_active``
+``back``       ``cbd_back``, ``cbd_matched_filter``,       ``front_valid``, ``lock``, ``back_active``
+               ``cbd_timing``, ``cbd_carrier``
+``sync``       ``cbd_frame_sync``, ``cbd_esn0``            ``back_valid``, ``sync_active``
+``record``     ``cbd_record_out``                          ``rec_write``, ``sync_init``, ``finish_valid``, ``record_active``
+``scan``       ``cbd_scanner`` frame control, peak FIFO    ``tick_i``, ``scan_active``
+``engine``     FFT and bin pass of the scanner             ``start``, ``busy_q`` (as built)
+``alloc``      ``cbd_allocator`` control                   ``peak_valid``, ``last_word``, ``alloc_active``
+=============  ==========================================  ================================================================
+
+``last_word`` is ``m_axis_tvalid_o && m_axis_tlast_o``, high while the last word of a record is offered. The release (``release_valid``) is that term ANDed with ``m_axis_tready_i``, so ``last_word`` covers it without the port. The scheduler needs no release term, because a release always names a context in its busy set (``release_busy_a``), so ``|busy_q`` is high in that cycle.
+
+The active terms are:
+
+==================  =========================================================================================================
+Signal              High when
+==================  =========================================================================================================
+``front_active``    ``slot_used_q != 0`` or ``request_count_q != 0`` or ``queue_count_q != 0``, or the lane is not idle, or ``update_q`` or ``add_q``
+``back_active``     ``st_q != StIdle`` or ``out_valid_q`` or ``freq_we_q`` (``cbd_carrier``), or the matched filter, the estimator, the CORDIC or the divider is busy
+``sync_active``     ``state_q != StIdle`` or the Es/N0 engine is busy, or any of ``lock_q``, ``slip_q``, ``retire_q``, ``finishing_q``, ``init_q``, ``rec_write_q``
+``record_active``   ``send_state_q != SendIdle`` or ``order_count_q != 0`` or ``row1_pending_q`` or ``flush_q`` or ``out_count_q != 0``
+``scan_active``     ``pending_q`` or ``busy_q`` or ``peak_count_q != 0``
+``alloc_active``    ``state_q != StIdle`` or ``token_valid_q`` or ``events_q != 0``
+==================  =========================================================================================================
+
+The finish valid of frame sync is the state ``StFinish``, so ``state_q != StIdle`` keeps frame sync open while a finish waits. It can wait, because the record unit drops ``finish_ready_o`` in the cycle after it takes a fresh finish, while ``row1_pending_q`` writes the second header row. ``flush_q`` writes a completed word to the record RAM in the cycle after the fourth soft value of that word, when frame sync may have sent nothing more.
+
+The scanner has one ``busy_q``, a flop of its frame control in the ``scan`` domain. The engine enable reads it, and it is covered by the scan enable, because ``start`` needs ``pending_q``. The scanner's ``tick_i`` is ``scan_tick_q`` of ``cbd_top``, a flop.
+
+A token in flight is always covered. Between two units it is a valid that opens the receiver, and a valid held against a low ready keeps the sender's active term high. Inside a unit it is an accepted token in the active term. A record write or an init pulse from frame sync opens the record unit in the cycle of the pulse, and a record in the queue or on ``m_axis`` keeps it open until the cycle in which the last word is accepted. A sender of a pulse stays open for the cycle after it, because its pulse register must return to zero on a clocked edge.
+
+The scheduler must compare the write count with every busy context's read position, so it runs in every cycle in which any context is busy. With 32 contexts at the live edge the front, back and frame sync are open for about 41% of the cycles, and with one context for about 1.3%.
+
+``STATUS[0]`` keeps its definition in ``interface.rst``. ``cbd_idle_ctrl`` forms it from the terms of today's pipeline enable (the scheduler's busy and in-flight sets, the record unit's busy output and the allocator's init valid), which no longer drive a gate.
+
+Counter and interrupt events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each event that ``cbd_regs`` counts is either a register of its sender or a combinational function of its sender's state.
+
+===========================  ==================  =======================================  =====================================================
+Event                        Sender              Kind                                     Counters and interrupt bits
+===========================  ==================  =======================================  =====================================================
+``events_q``, ``expired_q``  ``cbd_allocator``   register, one cycle                      ``CNT_PEAKS``, ``CNT_DETECT``, ``CNT_MERGE``,
+                                                                                          ``CNT_OOB``, ``CNT_DROP``, ``CNT_IGNORED``,
+                                                                                          ``CNT_TONE_FULL``, ``CNT_EXPIRED``, ``IRQ_STATUS[0]``
+``frame_event_o``            ``cbd_scanner``     combinational, from the engine state     ``CNT_FRAMES``
+``late_event_o``             ``cbd_scanner``     combinational, from frame control        ``CNT_SCAN_LATE``, ``IRQ_STATUS[3]``
+``slip_q``                   ``cbd_frame_sync``  register, one cycle                      ``CNT_SLIP``
+``record_o``                 ``cbd_record_out``  combinational, from ``m_axis_tready_i``  ``CNT_REC_OK``, ``CNT_REC_LOST``, ``CNT_REC_NOUW``,
+                                                                                          ``CNT_REC_OVR``, ``WORST_CATCHUP``,
+                                                                                          ``IRQ_STATUS[1]``, ``IRQ_STATUS[2]``
+===========================  ==================  =======================================  =====================================================
+
+``events_q`` holds the allocator's peak, detection, merge, out-of-band, drop, ignored, tone-full and expired events, and ``expired_q`` the number of entries that expired. ``frame_event_o`` is the bin pass in its ``BinsDone`` state, ``late_event_o`` is ``tick_i && pending_q && !start``, and ``record_o`` is the acceptance of a record's last word. The status and catch-up of a record event come from ``header_q`` and ``catchup_q``, which hold for the whole record. ``expired_q`` is nonzero only together with ``events_q.expired``. The scanner's ``peak_event_o`` is not used, and ``CNT_PEAKS`` counts the allocator's peak event.
+
+An event register is in its sender's active term (``events_q`` in ``alloc_active``, ``slip_q`` in ``sync_active``), so the edge that returns it to zero is clocked. A combinational event is formed from state that its sender's domain clocks in the same cycle. ``busy_q`` is high in the ``BinsDone`` cycle, ``tick_i`` is in the scan enable, and ``out_count_q != 0`` keeps the record unit open, so each of these events lasts exactly one cycle.
+
+Register banks
+~~~~~~~~~~~~~~
+
+A bank is a group of flops that is written in few cycles of its clock. Each bank has its own gate from ``clk_i``. Every bank is written as ``if (write) q <= d;``, so its flops keep their hold multiplexer, and its gate takes an enable that covers the write. That enable is the write itself, or a wider term of flops alone where the write has an input port in its cone. Correctness therefore never rests on a gate. An extra edge finds the bank holding, and the gate only removes edges on which nothing is written. Banks inside a gated unit are still fed from ``clk_i``, and their enable implies the unit's enable.
+
+=================================  ==============  ============================================  ====================================================
+Bank                               Bits            Write                                         Gate enable
+=================================  ==============  ============================================  ====================================================
+``start_q[c]``, ``init_count_q``   96 per context  ``init_hit[c]`` (scheduler)                   the write
+``offset_q[c]``                    14 per context  ``init_hit[c] || issue_hit[c]`` (scheduler)   the write
+``catchup_q[c]``                   32 per context  ``init_hit[c] || live_hit[c]`` (scheduler)    the write
+``token_q``                        301             ``init_fire || issue`` (scheduler)            the write
+``word_q[c]``                      32 per context  ``start_init && job_ctx == c``, or ``add_q``  the write
+                                                   for context c (front DDS words)
+``buffer_q`` rows                  32 per row      ``load_data_q`` for the two rows loaded,      the write
+                                                   the accepted decimated sample for its row
+                                                   (matched filter)
+``tones_q[e]``                     79 per entry    ``entry_write[e]`` (allocator)                the write
+RW register words                  32 per word     ``write`` to that word                        ``write_due_q`` and ``decode_q.word`` of that word
+shadow segment words               per word        ``write`` to that word                        ``write_due_q`` and ``decode_q.word`` of that word
+active segment table               all             ``seg_commit``                                ``commit_due_q``
+tick snapshot                      all             ``frame_tick``                                ``tick_due``
+``counters_q[k]``                  32 each         the counter's event or ``cnt_clear``          the event, or ``last_word`` for the record
+                                                                                                 counters, or ``clear_due_q``
+``worst_catchup_q``                32              ``record_o`` with a larger catch-up, or       ``last_word`` or ``clear_due_q``
+                                                   ``cnt_clear``
+``irq_status_q``                   4               any interrupt event, ``IRQ_STATUS`` write     ``events_q.drop``, ``last_word``, ``late_event_o``,
+                                                                                                 or ``write_due_q`` for ``IRQ_STATUS``
+scanner peak FIFO row              83 per row      push into that row                            the write
+flop RAM row                       one word        write of that row                             the write
+=================================  ==============  ============================================  ====================================================
+
+The allocator today writes ``tones_q <= tones_d`` as a whole, so ``entry_write[e]`` must be formed from the step that changes entry e: the apply step for the matched or the free entry, the release step for an entry that tracks the released context, and the age step for every entry that is not free. The counters write ``counters_q[k] <= next`` in every cycle today and must be rewritten in the bank form.
+
+``buffer_q`` is the matched filter's window of 80 words (the 64 samples kept per context and the 16 of the job). The history of all contexts is the 1P 2048x64 macro ``u_history``, which falls under the RAM rule below. Flop RAM rows are the arrays of ``cbd_sram_1p`` and ``cbd_sram_2p`` built in flops, which are all of them in the flop build and those of 4,096 bits or less in the macro build.
+
+``tick_due`` is the ring's flag that the next accepted sample is a tick, taken from the sample count alone. ``write_due_q``, ``commit_due_q`` and ``clear_due_q`` are set in ``cbd_regs`` at the end of an APB setup phase. ``write_due_q`` marks a write that will end without ``pslverr_o``, and the other two mark a write of bit 0 set to ``SEG_COMMIT`` and ``CNT_CLEAR``. ``cbd_regs`` already decodes the word and the error, the ``PILOT`` balance rule included, into ``decode_q`` at that edge. APB4 holds the request stable into the access phase (``apb_stable_a``), so these flops cover the write, and zero wait states are kept.
+
+RAM enables
+~~~~~~~~~~~
+
+Every macro is clocked by its unit's clock. A 1P macro's ``A_MEN`` is high only in a cycle that reads or writes it (``A_REN`` or ``A_WEN``). A 2P macro writes through port A and reads through port B, so ``A_MEN`` equals ``A_WEN`` and ``B_MEN`` equals ``B_REN``, and each is high only in a cycle in which its port is used. Both ports take the unit's clock. The level ``pipe_ram_enable`` and the ``ram_enable_i`` ports are removed. An access on either port implies the enable of its domain, so a macro never sees an access on an edge that its gate holds back.
+
+Wake-up
+~~~~~~~
+
+The wake-up latency of every domain and bank is zero cycles. Every enable term is a flop output or a short function of flop outputs, and it must meet the setup time of the gate's latch within the cycle. The macros have no sleep mode, so a gated macro needs no wake-up time.
+
+No enable has an input port in its cone. Each place where a port would have entered an enable in the same cycle takes a term of flops alone that covers it, and the bank's hold multiplexer or the unit's own logic makes the exact selection:
+
+===============================  =============================================  ======================  =====================================
+Enable                           Port term                                      Input delay, max / min  Flop term used
+===============================  =============================================  ======================  =====================================
+``alloc``                        ``m_axis_tready_i`` through ``release_valid``  6.25 / 0.20 ns          ``last_word``
+``sched``                        ``m_axis_tready_i`` through ``release_valid``  6.25 / 0.20 ns          none, ``|busy_q`` covers the release
+record event banks               ``m_axis_tready_i`` through ``record_o``       6.25 / 0.20 ns          ``last_word``
+tick snapshot                    ``s_axis_tvalid_i`` through ``frame_tick``     4.69 / 0.20 ns          ``tick_due``
+RW and shadow segment words      ``psel_i``, ``penable_i``, ``pwrite_i``        6.25 / 0.20 ns          ``write_due_q`` and ``decode_q.word``
+``IRQ_STATUS`` write             ``psel_i``, ``penable_i``, ``pwrite_i``        6.25 / 0.20 ns          ``write_due_q`` and ``decode_q.word``
+active segment table             the same and ``pwdata_i[0]``                   6.25 / 0.20 ns          ``commit_due_q``
+every counter (clear)            the same and ``pwdata_i[0]``                   6.25 / 0.20 ns          ``clear_due_q``
+===============================  =============================================  ======================  =====================================
+
+The record event banks are the four record counters, ``worst_catchup_q`` and ``irq_status_q``. The input delays are the maximum and minimum of ``syn/cbd_top.sdc`` on the 15.625 ns clock, with a setup uncertainty of 0.15 ns and a hold uncertainty of 0.05 ns. They now bound data paths only, as today. An enable that takes a port term later must meet the latch setup at its gate's clock pin with the input delay of that port.
+
+If a flop-driven domain enable does not meet timing and is registered instead (``en_q``, from the domain's valid and active terms), every ready that the domain drives is qualified with it (``ready_o = ready_int && en_q``). A token offered while ``en_q`` is low then waits one cycle at that stage and is taken on an edge that the gate passes. Both are flops, so the qualification costs no timing. Pulses into the domain are never held off, so they stay in the gate enable in the same cycle (``en_q || pulse``) and also feed ``en_q``. A bank enable cannot be registered, because its write falls in the same cycle. A bank whose enable misses timing takes a wider term with fewer levels (``busy_q[c]`` for the per-context banks of the scheduler, for example), and its hold multiplexer keeps the write exact.
+
+Special cases
+~~~~~~~~~~~~~
+
+- **Init token as a domain closes.** No domain has a closing state. Its enable is evaluated in every cycle from that cycle's signals. If the last busy context is released at edge n, ``|busy_q`` is low from cycle n + 1. An init token whose valid is high in cycle n + 1 opens ``sched`` in that cycle, and edge n + 1 takes it, as it would without gating. The front opens in the next cycle from ``job_valid``.
+- **Release while a record is sent.** The record unit stays open while ``m_axis_tvalid_o`` is high, also under back-pressure. ``last_word`` opens ``alloc`` in every cycle in which the last word is offered, so the release and its sample count are taken in the cycle the word is accepted. ``sched`` is open because the context is still busy in that cycle. From the next cycle the context is idle, and ``record`` stays open only if another finish is queued. A frame sync retire or finishing pulse that arrives after a release still opens ``sched``, because both pulses are in its enable.
+- **Event as its sender goes idle.** When the last peak of a frame confirms a tone with no free context, ``events_q.drop`` is set at the edge that returns the allocator to ``StIdle``. ``events_q != 0`` keeps ``alloc`` open for the next edge, which clears it, so ``CNT_DROP`` counts the drop once. ``slip_q`` is handled the same way in frame sync.
+- **Reset in the middle.** Every flop that feeds an enable has an asynchronous reset, so all enables fall as soon as ``rst_n`` falls, without a clock, and all domains and banks close. If ``rst_n`` falls within the setup and hold window of a gate's latch next to a rising edge, the gated clock can carry a runt pulse while the macro enables, write enables and addresses are themselves falling to their reset values. A macro can then write any word with any data, and a flop without reset can take any value. Flops with a reset are held in it. No result depends on those values, because RAM contents are not kept across reset (see the reset rule of ``interface.rst``) and every unit clears the context state it needs at the init token. After reset the domains stay closed until their first work arrives.
+
+Assertions
+~~~~~~~~~~
+
+These checks are part of the gating and run in every simulation that has assertions.
+
+==================================  ==================  ====================================================================================
+Assertion                           Module              Property
+==================================  ==================  ====================================================================================
+``pipeline_closed_idle_a``          ``cbd_top``         with no context busy and no init, retire, finishing or release, the ``sched``,
+                                                        ``front``, ``back``, ``sync`` and ``record`` enables are low
+``<channel>_clocked_a``             ``cbd_top``         every transfer, pulse and event of the channel table below falls in a cycle in
+                                                        which the sender and the receiver (domain or bank) are enabled
+``<unit>_quiet_a``                  each gated unit     with the active term low and no input valid or pulse, the unit gives no RAM enable,
+                                                        no output valid, no pulse and no event, and its active term is low in the next
+                                                        cycle (``scan`` and ``alloc`` included)
+``<bank>_in_domain_a``              each gated unit     a bank enable or RAM enable implies the enable of the unit's domain
+``<bank>_write_covered_a``          each bank           the bank's write implies its gate enable
+``<bank>_hold_a``                   each bank           in a run with the gates open, a bank whose write is low keeps its value
+``<unit>_hold_a``                   each gated unit     in a run with the gates open, a unit whose enable is low keeps its outputs
+``<unit>_ready_enabled_a``          each unit with a    a transfer into the unit falls in a cycle with ``en_q`` high
+                                    registered enable
+``reset_closed_a``                  ``cbd_top``         while ``rst_n`` is low every enable is low
+==================================  ==================  ====================================================================================
+
+=============================  ==========================  ====================================================
+Channel assertion              From, to                    Signals
+=============================  ==========================  ====================================================
+``init_clocked_a``             allocator, scheduler        ``init_valid``, ``init_ready``
+``job_clocked_a``              scheduler, front            ``job_valid``, ``job_ready``
+``fetch_clocked_a``            front, ring                 ``fetch_req_valid``, ``fetch_req_ready``, ``fetch_rsp_valid``
+``scan_read_clocked_a``        scanner engine, ring        ``scan_req_valid``, ``scan_req_ready``, ``scan_rsp_valid``
+``front_beat_clocked_a``       front, back                 ``front_valid``, ``front_ready``
+``freq_update_clocked_a``      back, front                 ``freq_update``
+``back_beat_clocked_a``        back, frame sync            ``back_valid``, ``back_ready``
+``lock_clocked_a``             frame sync, back            ``lock``
+``retire_clocked_a``           frame sync, scheduler       ``retire``
+``finishing_clocked_a``        frame sync, scheduler       ``finishing``
+``rec_write_clocked_a``        frame sync, record unit     ``rec_write``
+``sync_init_clocked_a``        frame sync, record unit     ``sync_init``
+``finish_clocked_a``           frame sync, record unit     ``finish_valid``, ``finish_ready``
+``release_clocked_a``          record unit, allocator      ``release_valid``
+                               and scheduler
+``peak_clocked_a``             scanner, allocator          ``peak_valid``, ``peak_ready``
+``tick_clocked_a``             ring, scanner and snapshot  ``scan_tick_q`` into ``scan``, ``frame_tick`` into the snapshot bank
+``alloc_events_clocked_a``     allocator, registers        ``events_q`` into their counter and interrupt banks
+``scan_events_clocked_a``      scanner, registers          ``scan_frame_event``, ``scan_late_event``
+``slip_clocked_a``             frame sync, registers       ``slip``
+``record_event_clocked_a``     record unit, registers      ``record_event``
+=============================  ==========================  ====================================================
+
+The ring and the APB side of ``cbd_regs`` stay on ``clk_i`` and count as enabled in every cycle.
+
+The hold checks catch a beat or a write that a closed gate would lose. They can only fail in a run that forces ``gate_test_en`` high, which ``test-top-capacity-open`` and ``test-top-noise-open`` do from the testbench. Their records and counters must match the model as in the gated runs, so a result that depends on a gate shows there. Cover points mark an init token in the cycle after the last release, a release while another finish is queued, a finish refused by the record queue, a DDS update and a lock pulse while their receiver has no token, an allocator event in the cycle its state returns to idle, and a reset while a record is sent.
 
 Cycle budget
 ------------
@@ -483,6 +685,8 @@ pipeline rate                                      688          672
 cycles per input sample, 32 contexts               344          336
 speed with all 32 backlogged                       2.42x        2.48x
 =================================================  ===========  ===========
+
+Clock gating adds no cycle, because every domain opens in the cycle its work arrives (see "Wake-up"). A domain that closes between two jobs of a context reopens when the next token is offered, and the stage counts above hold unchanged. If a domain enable does not meet timing and is registered instead, the domain's readies wait for the registered enable, and a token waits one cycle at that stage. With all four stages registered a job takes four more cycles, which gives 692 cycles at 4,800 baud, 346 cycles per input sample and 2.41 times real time with 32 contexts. Pulses must keep same-cycle enables in every case, because they are never held off.
 
 The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 

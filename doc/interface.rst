@@ -168,6 +168,8 @@ Address       Name                Access  Reset         Fields
 
 In the segment table n runs from 0 to 3. Segment reads return the shadow copy, and ``SEG_LOW`` and ``SEG_HIGH`` read back with bits 31:16 equal to bit 15, so a value read can be written back. ``SEG_CFG`` holds a payload length of 2,048 as 0x800.
 
+``STATUS[0]`` is high when no context is between its allocation and its release. The allocator then offers no init token, the scheduler holds no busy context and no token in flight, and the record unit holds no finish and sends no record. A context no longer counts from the cycle after its record's last word is accepted, while ``BUSY`` keeps its bit until the allocator applies the release at the next frame marker. ``STATUS[1]`` is high while a finish waits in the record queue or a record is being sent. A read returns both bits as they stand in the cycle of its access phase.
+
 Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. The record counters, ``CNT_SLIP``, ``WORST_CATCHUP`` and the record and overrun interrupt bits count a record when its last word is accepted, so ``CNT_SLIP`` equals the number of records sent with the pilot slip field set. ``CNT_CLEAR`` clears all of them and ``WORST_CATCHUP`` together. A counter event in the same cycle as the clear is lost.
 
 Write timing
@@ -227,6 +229,7 @@ register write and frame snapshot           a write ending in the tick cycle of 
 segment commit and detection                detections of frame f use the table active at its tick
 release and peak                            a release stamped at sample count c is applied before the peaks of frame f if c < 128 f + 256, otherwise before those of frame f + 1
 counter clear and event                     the event is lost
+counter or ``IRQ_STATUS`` read and event    the read returns the value before the event. The next read includes it.
 interrupt clear and event                   the bit stays set
 ==========================================  ====================================================================================
 
