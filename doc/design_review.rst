@@ -178,7 +178,7 @@ Faults found during design
    * - D11
      - In bursts of 2,048 symbols the timing integrator could wander to thousands of ppm and let the timing run through whole symbols, so a pilot block was read one symbol off and the burst ended as LOST, several bursts in a hundred at 2,400 baud.
      - medium
-     - After UW lock the timing integrator is held to 9 bits (about +-970 ppm). Re-aligning a pilot block read one beat off was also tried on the model and is not built (known issue).
+     - First fixed by holding the integrator to 9 bits after lock. The cause was later found to be wind-up during acquisition (D15), and the clamp is gone.
      - ``curves``
      - yes
    * - D12
@@ -188,7 +188,194 @@ Faults found during design
      - ``test-top-capacity``, ``test-top-capacity-close``
      - yes
 
+   * - D13
+     - BPSK at 6 dB: the UW threshold scales with the gain from an 8-symbol amplitude estimate, and a high estimate let a sidelobe of the UW against the preamble reach the threshold one or up to 54 symbols early. The burst ended as LOST at its first pilot block, or as OK with a wrong payload when it had no pilot block.
+     - high
+     - Lock also needs ``16 c >= 10 M``, where M is the magnitude of the same 32 soft pairs, so the test does not depend on the gain.
+     - ``curves`` (UW lock at the right place), ``test-frame-sync``
+     - yes
+   * - D14
+     - OQPSK bursts whose loops slid half a symbol after lock passed every pilot check at about half the nominal correlation, above the loss threshold, and left as OK records with 25 to 50% of their bits wrong.
+     - high
+     - Each pilot block is also correlated one beat early, one beat late and in the other OQPSK alignment. A block found off grid ends the burst as LOST.
+     - ``curves`` (OK records with corrupted payloads), ``model-decode`` (UW one beat early), ``test-frame-sync``
+     - yes
+   * - D15
+     - The loops start on carrier symbols, so the timing meets the preamble with up to half a symbol of error. Pulling that in charged the timing integrator, which had not decayed by the end of the UW, so the timing slid by a symbol during the UW or ran through whole symbols later.
+     - high
+     - The integrator is held at zero until UW lock (first-order acquisition), and tracking uses Kpt/4 and Kit/16.
+     - ``curves``, ``model-decode`` (clock offsets of +-100 ppm), ``test-back-*``
+     - yes
+   * - D16
+     - The OQPSK phase detector multiplied each rail taken at the other rail's instant, where that rail is in transition, and the self-noise put the phase variance at 1.53 times the linear loop at 2,400 baud.
+     - medium
+     - The expected transition value, from the two decisions either side, is taken off before each product. Taking each rail only at its own instant was tried and doubled the variance, because the remaining gain is 0.63 of full.
+     - ``curves`` (phase variance), ``test-back-model``
+     - yes
+   * - D17
+     - Synthesis of the whole block at 64 MHz: the scheduler's 32 lag compares with the round-robin grant and the 64-bit start add, the loops' chains into tau and theta, the Es/N0 products and the front lane's last tap sum failed setup by up to 4 ns.
+     - high
+     - Registered lag compares that stay exact to the cycle, a one-cycle issue stage, the job start formed from kept low bits, and pipeline stages in the loops, the Es/N0 engine, the front lane and the matched filter, each bit-exact with the model.
+     - ``make synth``, ``test-scheduler``, ``formal-scheduler``, ``test-back-*``, ``test-top-*``. Some paths still fail in the netlist as written (known issues).
+     - in part
+
+Review of the loop changes
+--------------------------
+
+The changes D15 and D16 were reviewed before their RTL by a reviewer who had only the requirements and the changed specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - L1
+     - The timing loop's bandwidth and damping were quoted at the BPSK preamble gain, which the tracking loop never sees. On data the loops run at Bn T 0.0097 (BPSK) and 0.0116 (QPSK, OQPSK), so a check written from the quoted figures would fail in every mode.
+     - medium
+     - The detector gain is given per mode on the preamble and on data, with the bandwidth and damping each mode runs at. A tracking integrator of Kit/32 was tried and showed no gain, so Kit/16 stays.
+     - ``curves``
+     - yes
+   * - L2
+     - BPSK at +100 ppm and high SNR: rounding the integrator step down leaves a dead zone below an error of 66, the tracking lag sits inside it and the integrator never charges, and with noise the rounding biases the timing.
+     - low
+     - The step is rounded, ``rnd(et * Kit, 16)``.
+     - ``test-back-*``, ``test-back-model``, ``test-top-*``. The clock-offset bursts of ``model-decode`` pass with both rules, so no run shows the dead zone.
+     - in part
+   * - L3
+     - The stated tracking constants (theta 0.0142, zeta 0.66, Bn T 0.015) did not follow from the cited equations.
+     - low
+     - Recomputed as 0.0137, 0.686 and 0.0144.
+     - none, text only
+     - n/a
+   * - L4
+     - The symbol clock tolerance was justified by the carrier Doppler, which has no bearing on it.
+     - low
+     - The tolerance is stated as +-100 ppm, with the lag it gives in each loop.
+     - ``model-decode`` (+-100 ppm bursts)
+     - yes
+   * - L5
+     - The names theta and c each stood for two things.
+     - low
+     - Renamed to ``theta_d`` and ``c_trans``.
+     - none, text only
+     - n/a
+
+Review of the frame-sync changes
+--------------------------------
+
+The changes D13 and D14 were reviewed before their RTL in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - F1
+     - BPSK, 512 data symbols, a 180 degree carrier slip after pilot symbol 3: c0 is 40 at r = 2, between the loss and the pilot threshold, so the block passed and the second half of the payload left inverted in an OK record.
+     - high
+     - Any block whose best rotation is not 0 ends the burst as LOST, and the pilot threshold is used only for blocks found off grid. The interface states what the check cannot see.
+     - ``model-decode`` (step inside a pilot block), ``test-frame-sync`` (QPSK block between the thresholds)
+     - yes
+   * - F2
+     - BPSK, 257 data symbols, a failing block: the check runs on data symbol 256, and the record could hold 256 or 257 symbols, or be OK.
+     - medium
+     - The check comes first on the trigger beat. A failed check gives LOST with 256 b data symbols, and after a pass the trigger symbol counts as data.
+     - ``test-frame-sync`` (payload of 257, lost and passed)
+     - yes
+   * - F3
+     - The beat after a pilot block can be a job-end beat, which carries no symbol.
+     - low
+     - The check waits for the next symbol beat. A void job or an abort first ends the burst as OVERRUN with the block unchecked.
+     - ``test-frame-sync`` (void job before the check)
+     - yes
+   * - F4
+     - The window magnitude M of OQPSK alignment 1 was defined in two ways that differ by up to 7.
+     - low
+     - One definition over the 32 beats of the window as they arrive.
+     - ``test-frame-sync``
+     - yes
+   * - F5
+     - ``CNT_SLIP`` counted at the check, so a clear between the check and the record gave a LOST record with no slip counted.
+     - low
+     - ``CNT_SLIP`` counts with the record.
+     - ``test-top-*`` compare every counter with the model, but no top-level test has a slip.
+     - in part
+
+Review of the split clock gating
+--------------------------------
+
+The split of the clock gating into unit domains and register banks (``architecture.rst``, Idle control) was reviewed before its RTL. Every finding below is fixed in the specification. The RTL is not built yet, so none of the tests named here exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - G1
+     - ``token_q`` gated by its write with no hold multiplexer: in a run with the gates forced open it loads a new value while its valid waits, so the forced-open runs could never match the model.
+     - high
+     - Every bank keeps ``if (write) q <= d`` and its gate takes an enable that covers the write.
+     - ``test-top-capacity-open``, ``test-top-noise-open``, bank hold assertions
+     - no
+   * - G2
+     - A drop confirmed by the last peak of a frame sets the allocator's registered event as the allocator goes idle. No enable covered the event, so ``CNT_DROP`` counted in every cycle until the next frame.
+     - high
+     - Every counter and interrupt event is listed with its kind, every event register is in its unit's enable, and the scanner and allocator get active terms.
+     - quiet and clocked-channel assertions, counters in ``test-top-*``
+     - no
+   * - G3
+     - A registered front enable holds back the edge on which the scheduler sees its job taken, so the job is lost and the context hangs.
+     - medium
+     - A domain with a registered enable ANDs it into every ready it drives.
+     - ready-enabled assertion
+     - no
+   * - G4
+     - Gate enables followed ``m_axis_tready_i``, ``s_axis_tvalid_i`` and the APB inputs in the same cycle with no stated delay budget.
+     - medium
+     - Every such enable is replaced by a flop-only term, and the input delays are taken from the constraints.
+     - timing of the enable pins, ``test-regs``
+     - no
+   * - G5
+     - ``STATUS[0]`` lost its definition with the single gate.
+     - low
+     - Defined in ``interface.rst`` by the contexts between allocation and release.
+     - ``test-regs``, ``test-top-*``
+     - no
+   * - G6
+     - A reset edge inside a gate latch's window can give a runt clock pulse while RAM controls fall.
+     - low
+     - The reset text says what such a pulse can do to RAM words and unreset flops.
+     - none (not visible in zero-delay simulation)
+     - n/a
+   * - G7
+     - Two channel checks had the same name, and the matched-filter history, the two-port RAM's read port and the test enable were not named exactly.
+     - low
+     - Named channel table, RAM port rules and a tied test-enable net.
+     - assertion elaboration, ``test-sram-macros``
+     - no
+   * - G8
+     - A counter read in the cycle of its event had no stated outcome.
+     - low
+     - The read returns the value from before the event.
+     - ``test-regs``
+     - no
+
 Risk
 ----
 
-A first estimate put idle power at 18 to 27% of the 32-burst load, against the 20% limit. It has not been measured yet, because the design has not been synthesized.
+``make power`` puts the empty band at 27.6% of the 32-burst load (22.6% at the nominal sample rate), against the 20% limit, with the gating built today. The split gating above is meant to bring it down.
