@@ -18,60 +18,72 @@ Centralia-BDM is a 32-context burst PSK demodulator for the regenerative UHF pay
 - AXI4-Stream sample input (12-bit I and Q) with a 64-bit sample count, and an 8,192-sample ring in one SRAM macro.
 - 256-point FFT band scanner on one radix-2 butterfly with 300 Hz bins, 50% overlap, a four-frame moving sum, a per-bin noise floor with a bounded freeze, peak tests that hold 32 carriers 900 Hz apart, and three-point interpolation.
 - Allocator with a 48-entry tone table, confirmation of new tones over several frames, one drop per dropped burst, a four-entry band segment table with shadow and commit, and per-burst settings copied at allocation.
-- Shared pipeline of 64-sample jobs: DDS mixer, decimate-by-4, RRC matched filter, data-aided frequency and phase estimates, cubic Farrow interpolator, zero-crossing timing loop and decision-directed carrier loop.
-- Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK), Es/N0, pilot checks with slips and loss, and mid-rise 4-bit soft values.
+- Shared pipeline of 64-sample jobs: DDS mixer, decimate-by-4, RRC matched filter, data-aided frequency and phase estimates, cubic Farrow interpolator, zero-crossing timing loop (first order until UW lock, second order after) and decision-directed carrier loop.
+- Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK) and a magnitude test, Es/N0, mid-rise 4-bit soft values, and pilot checks at three offsets and both OQPSK alignments that end a burst as LOST on a slip or a loss, so that every pilot block of an OK record was found in place.
 - Records on AXI4-Stream with status OK, LOST, NO_UW or OVERRUN, APB4 registers, counters and a level interrupt.
 - Build options for a BPSK-only payload (`CBD_NO_QPSK`) and without the Es/N0 estimator (`CBD_NO_ESN0`).
 
-The specification is in `doc/interface.rst` (ports, registers, record format) and `doc/architecture.rst` (units and arithmetic). The test plan is `doc/verification.rst` and the design review is `doc/design_review.rst`.
+The specification is in `doc/interface.rst` (ports, registers, record format) and `doc/architecture.rst` (units and arithmetic). The test plan is `doc/verification.rst` and the design review is `doc/design_review.rst`. This is not a release: the known issues below include misses of the BER, timing and power targets.
 
 ## How to run
 
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make -j4 lint test elab
+make -j8 lint test elab
 ```
 
-`lint` runs Verilator and slang on the four shipped builds, `test` runs the unit and top-level tests, the model checks and the planted-fault runs on fixed seeds, and `elab` runs the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets. Tests listed as known issues run at the end of `make test` and are reported without failing it. `make curves` runs the full BER, acquisition and loop figures on the model (about two minutes). The tools that run each step and their versions are listed in `tools/README.rst`.
+`lint` runs Verilator and slang on the four shipped builds, `test` runs the unit and top-level tests, the model checks, the formal proofs and the planted-fault runs on fixed seeds, and `elab` runs the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets. Tests listed as known issues run at the end of `make test` and are reported without failing it.
+
+Longer runs have targets of their own. `make curves` runs the BER, acquisition and loop figures on the model (about 24 CPU minutes in six processes). `make synth` synthesizes the default build with the SRAM macros and times it at the slow corner. `make power` takes the netlist of `make synth` and the activity of two top-level tests and reports OpenSTA's power (about 15 minutes). `make coverage` builds the testbench under Verilator and reports line and branch coverage. The tools that run each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| top-level records against the model | every word | 15 tests pass, every record matched | `test-top-*` |
-| 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 494 samples (6.4 ms) | `test-top-capacity` |
-| BER loss at 1e-3, BPSK 4,800 / 2,400 baud | 1.0 dB | 0.14 dB / 0.99 dB | `curves` |
-| BER loss at 1e-3, QPSK 4,800 / 2,400 baud | 1.0 dB | 0.37 dB / 0.49 dB | `curves` |
-| BER loss at 1e-3, OQPSK 4,800 / 2,400 baud | 1.5 dB | 0.45 dB / 1.52 dB (miss) | `curves` |
-| UW lock of BPSK at Eb/N0 6 dB, 4,800 / 2,400 baud | 99% | 99.65% / 99.75% | `curves` |
+| top-level records against the model | every word | 29 tests pass (22 in the default build, 4 in the reduced builds, 3 on the SRAM macro models), every record matched | `test-top-*` |
+| 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 493 samples (6.4 ms) | `test-top-capacity` |
+| BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.13 dB | `curves` |
+| BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.39 dB / 0.47 dB | `curves` |
+| BER loss at 1e-3 (last crossing), OQPSK 4,800 / 2,400 baud | 1.5 dB | above 1e-3 up to 9.5 dB (miss) | `curves` |
+| records with status OK and more than 10% of bits wrong | 0 | 0 in 5,320 bursts per BPSK and QPSK rate and 6,120 per OQPSK rate | `curves` |
+| UW lock of BPSK at 6 dB at the right place, 4,800 / 2,400 baud | 99% | 100.0% / 99.95% of 2,000 | `curves` |
 | false sync on noise only, per scanner frame | 0.1% | 0 of 20,000 frames at each rate | `false-sync` |
 | frequency-estimate variance over the Cramér-Rao bound at 6 dB, 4,800 / 2,400 baud | 2 | 1.81 / 1.93 | `curves` |
-| tracking phase variance over Bn T / (Es/N0) | 1.5 | 0.96 to 1.16 (BPSK, QPSK), 1.32 / 1.53 (OQPSK, miss at 2,400) | `curves` |
-| RTL line and branch coverage of the top-level tests | 90% | 96.5% of lines, 95.6% of branches | `coverage` |
-| front stage, cycles per 64-sample job | about 672 | 642 | `test-front` |
-| back stage, cycles per loop job, 4,800 / 2,400 baud | about 690 | 650 / 616 (709 / 669 in three estimate jobs) | `test-back-4800`, `test-back-2400` |
-| scanner, cycles per frame | 8,192 at 64 cycles per sample | 5,675 to 5,703 (6,562 with a stalled allocator) | `test-scanner-*` |
+| tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
+| setup slack at 64 MHz, slow corner, default build with SRAM macros | 0 | +0.47 ns by the synthesis tool's estimate of the layout, -3.59 ns in the netlist as written (214 endpoints, -195 ns in all) | `synth` |
+| cells, area and flops | none set | 216,830 cells, 7.71 mm2 (4.38 mm2 in 15 SRAM macros), 33,660 flops | `synth` |
+| empty band over the 32-burst load, typical corner | 20% | 28.6% (36.7 of 128.6 mW), 23.9% at the nominal sample rate (miss) | `power` |
+| scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
+| record unit proof, 4 contexts | proved | order, whole records, release and no loss, bounded to 24 cycles | `formal-record` |
 | allocator ownership proof, 4 contexts | proved | k-induction passes at depth 6 | `formal-allocator` |
+| front stage, cycles per 64-sample job | about 672 | 642 | `test-front` |
+| back stage, cycles per loop job, 4,800 / 2,400 baud | 688 / 640 | 679 / 631 (718 / 677 in three estimate jobs) | `test-back-4800`, `test-back-2400` |
+| scanner, cycles per frame | 8,192 at 64 cycles per sample | 5,675 to 5,748 (6,562 with a stalled allocator) | `test-scanner-*` |
 | 30 planted faults, drawn once across the units | each killed, proved equivalent or at most two waived | 26 killed, 2 proved equivalent, 2 waived | `mutants`, `mutant-proofs` |
 
-Synthesis, timing, layout, equivalence and power have not been run on the whole design, so no area, clock or power figure is claimed.
+RTL line and branch coverage was last measured before the loop, frame-sync and scheduler changes (96.5% of lines, 95.6% of branches) and has not been re-run on the current RTL. Layout, equivalence and gate-level simulation have not been run.
 
 ## Known issues
 
-- OQPSK at 2,400 baud misses the BER target by 0.02 dB (1.52 dB in `make curves`). A few bursts end as LOST when timing and carrier phase slide together and a pilot block is read one symbol off. Re-aligning a pilot block found one beat early or late, tried on the model, brought the loss to 1.34 dB but is not built.
-- OQPSK phase variance at 2,400 baud is 1.53 times the linear-loop figure: the OQPSK phase detector takes Q at the I sampling instant, where Q is in transition, and that self-noise adds to the thermal noise.
-- `curves-quick` fails: besides the OQPSK variance, one of its 120 BPSK bursts at 2,400 baud locks on a sidelobe of the UW correlation in the preamble, because its amplitude estimate over 8 symbols came out 1.5 times too high.
+- OQPSK misses the BER target at both rates. About one burst in a hundred ends as LOST at its first or second pilot block between 8 and 9.5 dB, so the BER stays near 5e-3 (`curves`). Most of them lock the UW in alignment 0 with the timing about half a symbol off, so Q is paired with the previous symbol, and the rest slide half a symbol or slip a quarter turn after lock. The pilot checks catch every such burst, so none leaves as OK. The loop and pilot changes of this build were the two attempts on this figure.
+- `curves-quick` fails on the OQPSK BER at 4,800 baud in the same way.
+- A payload of 256 data symbols or fewer has no pilot block, so a UW lock one beat off still ends as OK with a wrong payload. The pilot check also cannot see a slip late in a pilot block or after the last block, so an OK record vouches for its pilot blocks, not for the data after the last one. Such a record is data corruption, and it blocks a release.
+- An OQPSK burst whose loops settled half a symbol off can have its UW taken one beat early in the other alignment (correlation 110 to 120 against a threshold of 120), and it ends as LOST at its first pilot block (`test-frame-sync`).
+- Two carriers 300 Hz apart give one detection and one OK record between them, and at 600 Hz one of the two OK records has about half its bits wrong (`test-top-adjacent-bins`). Block and model agree.
 - `test-top-capacity-close` gets 31 of 32 records when all 32 bursts start within three frames: the preamble lines of its neighbours hide one carrier before its tenth frame, so it is never confirmed. Block and model agree.
 - `test-scanner-noise` fails: noise alone gives an occasional peak after learning (one in 20 to 40 frames), because a floor loaded from a single four-frame sum can start low. No such peak has led to a detection (`false-sync`).
-- The three jobs per burst that carry the second half of the frequency-estimate window take up to 709 cycles at 4,800 baud, above the pipeline rate of 688.
+- `false-sync` allocates no context on noise only, so it does not exercise the UW search.
+- The netlist as written misses 64 MHz at the slow corner on 214 endpoints (`synth`): the scanner's FFT multiply-accumulate (-3.59 ns), the back's shared multipliers (-2.71 ns, best -1.98 ns in five attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the front lane's accumulator (-1.37 ns), the ring's sample count from `s_axis_tvalid_i` (-1.17 ns), the allocator's start estimate (-0.83 ns), the scheduler's token (-0.69 ns) and the Es/N0 squarer (-0.41 ns). The tool's estimate of the layout meets the clock with 0.47 ns to spare. Layout has not been run.
+- The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672.
+- The empty band draws 28.6% of the 32-burst load (`power`). The allocator's tone table (21.9 mW) and the register file (6.5 mW) run on the free-running clock, and the scanner works about half of the time at the noise test's sample rate. The split clock gating in `architecture.rst` (Idle control) was reviewed and is not built yet.
+- Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
+- The elaboration check warns of registers on a gated clock that read registers of the same edge (scanner, allocator, scheduler and record unit). These have not been looked into.
 - The allocator takes a frame's settings when it handles that frame's marker. That is the snapshot of the frame's tick only at or below the guaranteed scanner rate.
-- Two-port RAMs return old data on a read of the address being written only in their flop form. The IHP two-port macros leave that case undefined.
-- The elaboration check warns about reads past the end of arrays whose size is not a power of two (tone table, register file). Such a read gives X in simulation and any value in a netlist.
-- The front lane's 16 x 16 multiplier missed the 64 MHz clock by 1.6 ns at the slow corner in a synthesis trial of that unit alone.
-- The back-pressure case that holds `m_axis` for more than 106 ms (no false overrun) has no test yet.
-- Top-level tests run only the default build. The builds without QPSK or Es/N0 are linted and elaborated, and the units that change with them are tested in those builds.
-- Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier loop) are waived on reasoning about the RTL, not proved. The equivalence proofs of m12 and m16 run outside `make test` (`mutant-proofs`, about four minutes).
-- Idle power has not been measured.
+- The record unit's proof is bounded to 24 cycles, not inductive. `test-scheduler` never reaches the one-cycle early-abort window, so that assertion is covered by the proof only.
+- In the builds without QPSK or Es/N0 the top-level tests are the modes test at 4,800 baud and the moderate test only (`test-top-no-qpsk-*`, `test-top-no-esn0-*`).
+- A pilot check waits for the next symbol beat, so a burst whose pilot block ends in the last job before the input stops stays busy until more samples arrive.
+- Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved. The equivalence proofs of m12 and m16 run outside `make test` (`mutant-proofs`).
+- The new top-level tests have not been run in the Verilator build.
 
 The tools are described in `tools/README.rst`.
