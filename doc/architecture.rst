@@ -91,7 +91,7 @@ Power, moving sum and floor
 - Bin power is ``P = Xr^2 + Xi^2``, unsigned 32 bits.
 - The moving sum ``S[k]`` is the sum of the last four processed frames' powers, 34 bits. After reset, a late frame or a scanner restart the history is empty, and missing frames count as zero.
 - The learning count L counts processed frames since that restart, saturating at 255. The frame being processed has L = 0 for the first frame. The hot counts are cleared with the history. A restart does not clear the floor.
-- The floor ``F[k]`` is unsigned 34 bits. In the frame with L = 3 it is loaded with ``S[k]``. In later frames it is updated after the peak tests of that frame, as below, and the tests of a frame always use the floor from before its update.
+- The floor ``F[k]`` is unsigned 34 bits. It follows a target ``T[k]``, which is the five-bin sum ``(S[k-2] + 2 S[k-1] + 2 S[k] + 2 S[k+1] + S[k+2]) >> 3`` (neighbours modulo 256, 37 bits before the shift) while L is below the learning frames setting or below 4, and ``S[k]`` from then on. In the frame with L = 3 the floor is loaded with ``T[k]``. In later frames it is updated after the peak tests of that frame, as below, and the tests of a frame always use the floor from before its update.
 
 Peak tests
 ~~~~~~~~~~
@@ -107,7 +107,21 @@ The shoulder on each side is the lower of the two neighbouring bins. A windowed 
 Floor freeze and update
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-For every bin, ``near[k]`` is true when any bin within k - 2 to k + 2 passes the alpha test in this frame. In frames with L below 4 the alpha test and near are false and H is set to 0. The hot count ``H[k]`` (6 bits) becomes ``min(H[k] + 1, 63)`` when near and 0 otherwise. From L = 4 on, the floor is updated with ``F = F + ((S - F) >>> shift)``, using the floor shift setting and a signed difference, unless near is true and the new H is at most the freeze setting. A floor therefore stays frozen for at most the freeze setting (default 48 frames, the carrier, preamble and moving-sum tail of a 2,400-baud burst), so a steady interferer sinks into its own floor.
+For every bin, ``near[k]`` is true when any bin within k - 2 to k + 2 passes the alpha test in this frame. In frames with L below 4 the alpha test and near are false and H is set to 0. The hot count ``H[k]`` (6 bits) becomes ``min(H[k] + 1, 63)`` when near and 0 otherwise. From L = 4 on, the floor is updated with ``F = F + ((T - F) >>> shift)``, using the floor shift setting and a signed difference, unless near is true and the new H is at most the freeze setting. A floor therefore stays frozen for at most the freeze setting (default 48 frames, the carrier, preamble and moving-sum tail of a 2,400-baud burst), so a steady interferer sinks into its own floor.
+
+We learn the floor from five bins because a single bin's moving sum of noise spreads too widely. Loaded from one four-frame sum, a floor could start at a third of the noise power, pass its own alpha test on noise, freeze itself and give false peaks for tens of frames after learning. The five-bin target spreads much less at the end of learning, close to the steady state. It also rises less while a new carrier builds up in its moving sum, so the floor under a carrier that appears during learning still freezes near the noise level. A carrier present at L = 3 sinks into the floors of its own bin and two bins either side until they adapt after learning. The floor is per bin again once the peak tests start, so a sloped noise spectrum is followed bin by bin in the steady state.
+
+The figures below come from ``make scanner-noise`` (noise alone at the level of the scanner's unit test, default settings), run on the model with the single-sum load and with the five-bin target.
+
+===================================================  ================  ================
+Noise only, 4,000 runs                                single-sum load   five-bin target
+===================================================  ================  ================
+peaks per frame, 18 frames after 16 learning frames  0.0239            0.0024
+runs with a peak in those 18 frames                  22.1%             2.4%
+peaks per frame from frame 200 (20 long runs)        0.0014            0.0014
+===================================================  ================  ================
+
+The steady state is not changed, and at its rate about one run in 40 still sees a peak in 18 frames. Such peaks are single sightings, which the allocator's confirmation rule absorbs.
 
 Interpolation
 ~~~~~~~~~~~~~

@@ -57,3 +57,15 @@ $(FALSE_SYNC): dv/curves/cbd_false_sync.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_chan
 TESTS += false-sync
 false-sync: $(FALSE_SYNC)
 	$(FALSE_SYNC) 20000 | tee $(CURVES_OUT)/false-sync.txt
+
+# Scanner peaks on noise alone after learning and in the steady state, on the model (about a
+# minute, outside make test)
+SCANNER_NOISE := $(CURVES_OUT)/cbd_scanner_noise
+
+$(SCANNER_NOISE): dv/curves/cbd_scanner_noise.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
+
+.PHONY: scanner-noise
+scanner-noise: $(SCANNER_NOISE)
+	$(SCANNER_NOISE) 4000 20 | tee $(CURVES_OUT)/scanner-noise.txt

@@ -108,7 +108,7 @@ int cbd_scan_run(const int *iq, unsigned scan_cfg, unsigned scan_freeze, long lo
     long long *bin = scan.bin[k];
     long long s = sum[k];
     long long s1 = sum[(k + BINS - 1) % BINS], s2 = sum[(k + BINS - 2) % BINS];
-    long long t1 = sum[(k + 1) % BINS], t2 = sum[(k + 2) % BINS];
+    long long t1 = sum[(k + 1) % BINS], t2 = sum[(k + 2) % BINS], target;
     int near = 0, peak;
 
     for (int d = -2; d <= 2; d++) near |= alpha_ok[(k + d + BINS) % BINS];
@@ -126,12 +126,13 @@ int cbd_scan_run(const int *iq, unsigned scan_cfg, unsigned scan_freeze, long lo
     bin[CBD_BIN_TONE] = peak ? tone_of(k, sum) : 0;
     if (peak) scan.peak_bin[scan.peaks++] = k;
 
-    /* hot count and floor */
+    /* hot count and floor, learnt from five bins until the peak tests start */
+    target = learn < peak_from ? (s2 + 2 * s1 + 2 * s + 2 * t1 + t2) >> 3 : s;
     scan.hot[k] = near ? (scan.hot[k] < 63 ? scan.hot[k] + 1 : 63) : 0;
     if (learn == 3)
-      scan.floor[k] = s;
+      scan.floor[k] = target;
     else if (learn >= 4 && !(near && scan.hot[k] <= freeze))
-      scan.floor[k] += asr(s - scan.floor[k], shift);
+      scan.floor[k] += asr(target - scan.floor[k], shift);
     bin[CBD_BIN_HOT] = scan.hot[k];
     bin[CBD_BIN_FLOOR_NEXT] = scan.floor[k];
   }

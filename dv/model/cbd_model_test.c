@@ -140,8 +140,9 @@ static void test_tone(double bins) {
 static void test_scanner(void) {
   int iq[512], chan = cbd_chan_new("model_scanner", 400.0);
   long long power[4][256] = {{0}};
+  long long floor_before[256];
   double worst = 0;
-  int sums = 1, load = 1;
+  int sums = 1, load = 1, learn = 1;
 
   cbd_model_scan_reset();
   cbd_chan_add_cw(chan, 4321.0, 300.0, 0, -1);
@@ -163,12 +164,26 @@ static void test_scanner(void) {
       worst = fmax(worst, fabs(cbd_model_scan_bin(k, CBD_BIN_XI) - im / 256));
       power[frame % 4][k] = cbd_model_scan_bin(k, CBD_BIN_POWER);
       sums &= cbd_model_scan_bin(k, CBD_BIN_SUM) == power[0][k] + power[1][k] + power[2][k] + power[3][k];
-      if (frame == 3) load &= cbd_model_scan_bin(k, CBD_BIN_FLOOR_NEXT) == cbd_model_scan_bin(k, CBD_BIN_SUM);
+    }
+
+    /* While learning the floor follows the five-bin sum (S[k-2] + 2 S[k-1] + 2 S[k] + 2 S[k+1] + S[k+2]) / 8 */
+    for (int k = 0; k < 256 && frame >= 3; k++) {
+      long long pooled = 0, next = cbd_model_scan_bin(k, CBD_BIN_FLOOR_NEXT);
+      int frozen = cbd_model_scan_bin(k, CBD_BIN_NEAR) && cbd_model_scan_bin(k, CBD_BIN_HOT) <= 48;
+      for (int d = -2; d <= 2; d++) pooled += (d == -2 || d == 2 ? 1 : 2) * cbd_model_scan_bin((k + d + 256) % 256, CBD_BIN_SUM);
+      pooled >>= 3;
+      if (frame == 3) load &= next == pooled;
+      if (frame > 3) {
+        long long step = pooled - floor_before[k];
+        learn &= next == (frozen ? floor_before[k] : floor_before[k] + (step >= 0 ? step >> 4 : ~(~step >> 4)));
+      }
+      floor_before[k] = next;
     }
   }
   /* Each of the eight stages adds at most one LSB of rounding */
   check(worst <= 8.0, "scanner: FFT within %.2f LSB of a floating-point DFT", worst);
-  check(sums && load, "scanner: moving sum of four frames, floor loaded at L = 3");
+  check(sums && load, "scanner: moving sum of four frames, floor loaded with the five-bin sum at L = 3");
+  check(learn, "scanner: floor updated towards the five-bin sum while learning");
   cbd_chan_free(chan);
 }
 
@@ -183,6 +198,24 @@ static void test_noise(void) {
             cbd_model_record_count() == 0,
         "noise only: %u frames, %u peaks, no detection", reg_read(CNT_FRAMES), reg_read(CNT_PEAKS));
   check_clean("noise");
+  cbd_chan_free(chan);
+}
+
+/* Noise alone gives no peak in the 18 frames after learning, as the scanner's unit test asks */
+static void test_noise_after_learning(void) {
+  int iq[512], peaks = 0, chan = cbd_chan_new("model_scanner_noise", 80.0 * sqrt(2.0));
+
+  cbd_model_scan_reset();
+  for (int frame = 0; frame < 34; frame++) {
+    for (int n = 0; n < 128; n++) {
+      iq[2 * n] = iq[2 * n + 256];
+      iq[2 * n + 1] = iq[2 * n + 257];
+    }
+    for (int n = frame == 0 ? 0 : 128; n < 256; n++) cbd_chan_next(chan, &iq[2 * n], &iq[2 * n + 1]);
+    cbd_model_scan_frame(iq, 0x10043050, 48);
+    if (frame >= LEARN_FRAMES) peaks += cbd_model_scan_peak_count();
+  }
+  check(peaks == 0, "scanner: noise only, %d peaks in the 18 frames after learning", peaks);
   cbd_chan_free(chan);
 }
 
@@ -585,6 +618,7 @@ int main(int argc, char **argv) {
     test_tone(10.9);
     test_tone(-37.1);
     test_noise();
+    test_noise_after_learning();
     test_burst(1, 1, 6.0);
     test_burst(1, 1, 20.0);
     test_burst(0, 0, 6.0);
