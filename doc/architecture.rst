@@ -144,7 +144,7 @@ DROPPED     confirmed tone that found no free context
 IGNORED     tone seen first while allocation was disabled, or confirmed while disabled
 ==========  ====================================================
 
-When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
+When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took a peak while pending, 5 bits, saturating at 31), its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
 
 Frame marker
 ~~~~~~~~~~~~
@@ -162,11 +162,25 @@ Each peak of frame f is handled in bin order:
 
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
-3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
-4. Confirmation: a PENDING entry that takes a peak with ``f - first >= C`` is confirmed. C is 10 frames at 4,800 baud, one more than the longest run of frames in which the alternating preamble of a burst can show its lines at f +- Rs/2 (``(32 sps + 640) / 128``, 9 frames). At 2,400 baud C is 16, which also leaves room for the RRC tails. A 4,800-baud carrier lasts only 16 frames, and in a crowded band its last frames can be hidden by its neighbours' preamble lines, so no margin is taken there. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length, while C comes from the rate stored at the first sighting. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
-5. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
+3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments, and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
+4. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is 10 sightings at 4,800 baud, one more than the longest run of frames in which the alternating preamble of a burst can show its lines at f +- Rs/2 (``(32 sps + 640) / 128``, 9 frames). At 2,400 baud C is 16, which also leaves room for the RRC tails. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length, while C comes from the rate stored at the first sighting. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
+5. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
-Confirmation replaces any merge rule around f +- Rs/2. A preamble line, a noise peak or a fluctuation of a data spectrum is seen for too few frames to be confirmed, while a real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400). A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop. A real burst that starts near a busy context's preamble line is confirmed like any other.
+Confirmation replaces any merge rule around f +- Rs/2. A preamble line is seen in too few frames to reach C, and a noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames. A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop. A real burst that starts near a busy context's preamble line is confirmed like any other.
+
+We count sightings rather than wait for a sighting C frames after the first, because in a crowded band the neighbours' preamble lines can hide a 4,800-baud carrier in the last frames before its preamble. With 32 bursts starting within three frames, one carrier of the seed of ``test-top-capacity-close`` was seen in 10 frames in a row and then never again, so a rule on ``f - first`` lost it. The limit of 24 frames on ``f - first`` bounds the backlog at allocation (see the cycle budget).
+
+``make model-capacity-close`` runs 32 bursts at 4,800 baud, 900 Hz or more apart, through the whole model and counts the runs in which every burst gets exactly one record, with no drop. The variables ``CAPACITY_SEEDS``, ``CAPACITY_SPREAD`` and ``CAPACITY_SEED`` set the number of further seeds, the frames over which the starts are spread and the seed name. The rule on ``f - first`` was measured with the same program on the model before this change.
+
+=====================================================  =================  ==============
+Starts spread over, seeds                              rule on f - first  sighting count
+=====================================================  =================  ==============
+3 frames, ``top_capacity_close`` and 20 more            20 of 21          21 of 21
+3 frames, ``top_capacity_close`` and 200 more           199 of 201        201 of 201
+6 frames, ``top_capacity`` and 200 more                 134 of 201        192 of 201
+=====================================================  =================  ==============
+
+In a failing run with starts over six frames that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers.
 
 Allocation
 ~~~~~~~~~~
@@ -427,7 +441,7 @@ speed with all 32 backlogged                       2.42x        2.48x
 
 The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 709 cycles at 4,800 baud (three per burst) and 669 at 2,400. The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
-With confirmation the backlog at allocation is the four-frame window, the guard and C frames: 2,176 samples (28.3 ms) at 4,800 baud and 2,944 samples (38.3 ms) at 2,400. At 2.42 and 2.48 times real time it is cleared within 20 ms and 26 ms, inside the 40 ms target.
+The backlog at allocation is the four-frame window, the guard and ``f - first`` frames of the confirming peak. A carrier seen in every frame is confirmed at ``f - first = C - 1``, with 1,792 samples (23.3 ms) at 4,800 baud and 2,560 samples (33.3 ms) at 2,400, with the default guard. The limit of 24 frames holds it to 3,584 samples (46.7 ms) at either rate. At 2.42 and 2.48 times real time that is cleared within 33 ms and 32 ms, inside the 40 ms target.
 
 RAMs
 ----

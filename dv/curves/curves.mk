@@ -58,6 +58,22 @@ TESTS += false-sync
 false-sync: $(FALSE_SYNC)
 	$(FALSE_SYNC) 20000 | tee $(CURVES_OUT)/false-sync.txt
 
+# Thirty-two 4,800-baud bursts starting within three frames through the whole model, on the seed of
+# test-top-capacity-close and 20 more. The variables give longer runs and other spreads.
+CAPACITY_CLOSE := $(CURVES_OUT)/cbd_capacity_close
+CAPACITY_SEEDS ?= 20
+CAPACITY_SPREAD ?= 3
+CAPACITY_SEED ?= top_capacity_close
+
+$(CAPACITY_CLOSE): dv/curves/cbd_capacity_close.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
+
+.PHONY: model-capacity-close
+TESTS += model-capacity-close
+model-capacity-close: $(CAPACITY_CLOSE)
+	$(CAPACITY_CLOSE) $(CAPACITY_SEEDS) $(CAPACITY_SPREAD) $(CAPACITY_SEED) | tee $(CURVES_OUT)/model-capacity-close.txt
+
 # Scanner peaks on noise alone after learning and in the steady state, on the model (about a
 # minute, outside make test)
 SCANNER_NOISE := $(CURVES_OUT)/cbd_scanner_noise

@@ -6,10 +6,11 @@
 #define MAX_AGE 2
 #define CONFIRM_4800 10
 #define CONFIRM_2400 16
+#define CONFIRM_WINDOW 24
 #define BACKLOG 7424
 
 typedef struct tone_entry {
-  int state, tone, rate, ctx;
+  int state, tone, rate, ctx, seen; /* seen: frames with a sighting */
   long long first, last, start, power;
 } tone_entry;
 
@@ -169,11 +170,13 @@ static int peak(long long frame, int tone, long long power) {
     if (llabs((long long)tone - entry->tone) > radius) continue;
     entry->last = frame;
     cbd_count(CNT_MERGE, 1);
-    if (entry->state == CBD_TONE_PENDING && power > entry->power) {
+    if (entry->state != CBD_TONE_PENDING) return CBD_ALLOC_MERGED;
+    if (power > entry->power) {
       entry->tone = tone;
       entry->power = power;
     }
-    if (entry->state == CBD_TONE_PENDING && frame - entry->first >= confirm_after) return confirm(entry, frame);
+    if (entry->seen < 31) entry->seen++;
+    if (entry->seen >= confirm_after && frame - entry->first < CONFIRM_WINDOW) return confirm(entry, frame);
     return CBD_ALLOC_MERGED;
   }
 
@@ -188,6 +191,7 @@ static int peak(long long frame, int tone, long long power) {
   entry->power = power;
   entry->first = frame;
   entry->last = frame;
+  entry->seen = 1;
   entry->start = CBD_FRAME_STEP * (frame - 3) - (CBD_WORD(&alloc.settings, REG_GUARD) & 0x1FFF);
   entry->rate = (alloc.settings.active[segment][2] >> 3) & 1;
   entry->ctx = -1;
