@@ -182,6 +182,16 @@ Starts spread over, seeds                              rule on f - first  sighti
 
 In a failing run with starts over six frames that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers.
 
+Bursts in adjacent bins
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Two bursts whose carriers lie one or two scanner bins apart and that start in the same frame give these outcomes under the peak tests and the merge radius (384, 1.5 bins):
+
+- 300 Hz apart: exactly one detection and one record. Adjacent bins cannot both be peaks (largest within one bin), so each frame gives at most one peak from the pair, and the interpolated tones of these peaks fall within the merge radius of one entry, which takes them all. The record holds whichever carrier the demodulator locks to, or neither (NO_UW or LOST), depending on the carriers' phases. The other burst gets no record and no drop.
+- 600 Hz apart: the bin between the carriers holds the leakage of both and their beat, which is the same in every frame for an exact spacing. Bin-centred carriers of amplitudes A and B with phase difference D at every frame start (the difference of the channel generator's carrier phases when both bursts start at a frame start) give ``S[k+1] / S[k] = (A^2 + B^2 + 2 A B cos D) / (4 A^2)``, so the carrier A passes its shoulder test towards B only when ``64 A^2 > beta (A^2 + B^2 + 2 A B cos D)``. At equal amplitudes and the default beta this is ``cos D < -1/3``. Both carriers are then detected, the peaks lie 512 apart and stay in two entries, and there are two records, each on its own carrier. Otherwise the carrier fails in most frames. With equal amplitudes and D near 0 there is at most one detection and usually none, and neither burst is dropped.
+
+``make model-adjacent`` checks these outcomes on the model at both rates with equal Eb/N0 of 10 dB and the same start sample: 300 Hz apart at 8 phases (one detection and one record each time), 600 Hz apart at D of 150, 180 and 210 degrees (two detections, two OK records, each within 150 Hz of its own carrier and measured within 7 Hz) and at D of 330, 0 and 30 degrees (none, except one detection at 4,800 baud and 0 degrees).
+
 Allocation
 ~~~~~~~~~~
 

@@ -59,6 +59,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``model-capacity-close``
      - 32 bursts at 4,800 baud starting within three frames through the whole model, on the seed of ``test-top-capacity-close`` and 20 more
      - one record per burst, no drop, no stray record
+   * - ``model-adjacent``
+     - two bursts 300 Hz and 600 Hz apart starting together, both rates, against the outcomes stated in ``architecture.rst``
+     - carrier phases that give one, two and no detections
    * - ``curves-quick`` (known issue), ``curves`` (longer run)
      - BER, UW lock, frequency error and phase variance on the model against SciPy's theory
      - BER within 1.0 dB (1.5 dB OQPSK) of theory at 1e-3, UW lock at 6 dB of 99%, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop

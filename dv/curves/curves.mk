@@ -74,6 +74,19 @@ TESTS += model-capacity-close
 model-capacity-close: $(CAPACITY_CLOSE)
 	$(CAPACITY_CLOSE) $(CAPACITY_SEEDS) $(CAPACITY_SPREAD) $(CAPACITY_SEED) | tee $(CURVES_OUT)/model-capacity-close.txt
 
+# Two bursts 300 Hz and 600 Hz apart starting in the same frame, against the outcomes stated in
+# the architecture note
+ADJACENT := $(CURVES_OUT)/cbd_adjacent
+
+$(ADJACENT): dv/curves/cbd_adjacent.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
+
+.PHONY: model-adjacent
+TESTS += model-adjacent
+model-adjacent: $(ADJACENT)
+	$(ADJACENT) | tee $(CURVES_OUT)/model-adjacent.txt
+
 # Scanner peaks on noise alone after learning and in the steady state, on the model (about a
 # minute, outside make test)
 SCANNER_NOISE := $(CURVES_OUT)/cbd_scanner_noise
