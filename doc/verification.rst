@@ -29,6 +29,40 @@ The generator (``dv/channel``) makes the complex stream at 76.8 ksps, quantized 
 
 Its self-test (``make chan-selftest``) recovers every symbol of noise-free bursts of each mode and rate with a matched filter of its own, and checks powers, Es/N0, the OQPSK offset, CW tones and the quantizer.
 
+Curve runs
+----------
+
+The curve runs (``dv/curves``) put one burst at a time through the model's scanner, allocator and demodulation chain. Every burst has a random offset within +-14 kHz, a frequency ramp of 100 Hz/s of either sign, random symbol timing and a random carrier phase, drawn from a seed named after the run, mode, rate, Eb/N0 and burst number. A run is split into jobs of up to 100 bursts that run as separate processes, and their outputs are merged in a fixed order, so the figures do not depend on the number of processes.
+
+We compare every record with the transmitted symbols and the channel's truth. A burst fails when it is not detected, when it ends as NO_UW or LOST, when its timestamp is a symbol or more from the truth, or when a 32-symbol window of its payload has more than a quarter of its bits wrong. Such a window is matched against every sign and shift of each arm by up to three symbols (half-symbol steps for OQPSK), and the mapping that leaves at most one bit in eight wrong explains the error run. Each failed burst is put in the class of its first failure, except that a burst that ends as LOST goes under ``pilot-loss`` with that first failure as its cause:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Record and truth
+   * - ``not-detected``
+     - no context allocated within 64 scanner frames
+   * - ``missed-lock``
+     - status NO_UW
+   * - ``wrong-position``
+     - timestamp a symbol or more from the truth, or payload shifted by whole symbols from its first symbols
+   * - ``wrong-rotation``
+     - payload rotated, inverted or paired in the wrong OQPSK alignment from its first symbols
+   * - ``timestamp-error``
+     - payload right but timestamp a quarter symbol or more off (acquisition run only)
+   * - ``timing-slip``
+     - errors start later and are explained by a shift, with any rotation that goes with it
+   * - ``carrier-slip``
+     - errors start later and are explained by a rotation alone
+   * - ``pilot-loss``
+     - status LOST, with the error run before the loss as its cause where there is one
+   * - ``unexplained``
+     - an error run that no mapping explains
+
+The report lists every failed burst with its seed name, the first symbol in error, the mapping (for example ``I=-TQ[n+1]``, the record's I of data symbol n is the inverted Q sent one symbol later) and the record's status, symbol count, timestamp error, rotation, alignment and slips.
+
 Tests
 -----
 
@@ -62,9 +96,12 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``model-adjacent``
      - two bursts 300 Hz and 600 Hz apart starting together, both rates, against the outcomes stated in ``architecture.rst``
      - carrier phases that give one, two and no detections
-   * - ``curves-quick`` (known issue), ``curves`` (longer run)
-     - BER, UW lock, frequency error and phase variance on the model against SciPy's theory
-     - BER within 1.0 dB (1.5 dB OQPSK) of theory at 1e-3, UW lock at 6 dB of 99%, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop
+   * - ``curves`` (longer run)
+     - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps over 400 bursts per point in the region of the target and 100 elsewhere, UW lock on 2,000 bursts per rate, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
+     - loss at 1e-3, read where the curve falls through 1e-3 for the last time, within 1.0 dB (1.5 dB OQPSK) of theory, every point above theory plus that limit below 1e-3, at least 200 bursts per point from 1 dB below the theoretical 1e-3 point to 1 dB above the limit, no record with status OK and more than 10% of its bits wrong, UW lock of BPSK at 6 dB at the right place (timestamp within a quarter symbol, payload the right way round) in 99% of bursts, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop
+   * - ``curves-quick`` (known issue)
+     - the same runs on 80 bursts per point from 6 dB to 8.5 dB (9 dB for OQPSK) in 0.5 dB steps, 1,000 acquisition bursts per rate
+     - the targets of ``curves`` except the bursts per point
    * - ``test-ring-*``
      - reset, back-to-back input, lookback straddling the wrap, reads racing the write, two clients, lapped flag, random traffic, macro build
      - read at the write count, both clients waiting
@@ -115,3 +152,23 @@ Invariants
 ----------
 
 At quiescence the testbench checks that detections equal records plus drops plus busy contexts, that no record arrives without an allocation, and that every counter equals the model's. The RTL carries the same invariants as assertions, and the allocator's ownership properties are also proved.
+
+Power
+-----
+
+``make power`` checks that the block draws at most 20% of its 32-burst power with an empty band. It takes the netlist of ``make synth`` with the SRAM macros and reports OpenSTA's power at the typical corner (1.20 V, 25 C) with the clock at 64 MHz and no parasitics.
+
+The activity comes from the RTL simulation of the macro build and is mapped onto the netlist by name. We chose the mapping over a netlist simulation because the capacity test reaches its steady window only after about 5.4 million cycles. The testbench dumps the block over a window of samples when it is given ``+VCD`` (see ``tb_cbd_top.sv``), and a normal run dumps nothing.
+
+================================  ======================  ===================================================================
+Case                              Test                    Window
+================================  ======================  ===================================================================
+32-burst load                     ``test-top-capacity``   256 samples from 1,024 samples after the first BUSY poll with all 32
+                                                          contexts busy (213,248 cycles, before the first record)
+empty band                        ``test-top-noise``      samples 1,024 to 2,943, before the first burst starts
+empty band at the nominal rate    ``test-top-capacity``   samples 1,024 to 2,943, before the first burst starts
+================================  ======================  ===================================================================
+
+The noise test runs near the scanner rate (64 to 104 cycles per sample), where the scanner works about half of the time. The third case shows the same empty band at 833 cycles per sample and is reported beside the required one.
+
+Every register output, clock gate pin, macro pin and input port of the netlist (the state nets) gets the density and duty of the RTL signal of the same name, and OpenSTA propagates activity through the rest of the logic. The netlist has no clock tree, so the gated clock nets are given a transition of 0.2 ns, as a built tree would have. With the transition computed for a single gate driving a whole unit, OpenSTA would cap a gated clock at a few percent of the clock rate. OpenSTA does not carry activity from a macro's clock to its outputs, so the read data nets of the macros keep no activity. Their switching and the logic that only they drive are missing from the figures, and the report counts those pins. A cell without a name of its own is counted with the unit whose cells it feeds. The target fails when more than 0.5% of the state nets find no signal, when an annotated pin is not in the netlist or holds less activity than the dump, when the report lacks the clock, sequential, combinational, macro or total row or the breakdown by unit, when the units do not add up to the total within 1%, or when the ratio is above 20%. Propagation assumes independent inputs and no glitches, so combinational power is an estimate. A netlist simulation of the empty band would check it.
