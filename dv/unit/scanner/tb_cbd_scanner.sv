@@ -394,16 +394,22 @@ module tb_cbd_scanner;
       end
     end
 
-    // Hot count and floor update
+    // Hot count and floor update, towards the five-bin sum until the peak tests start
     for (int k = 0; k < Points; k++) begin
       int hot;
+      longint target;
       hot = m.bin_values[k].near ? ((model_hot[k] + 1 > 63) ? 63 : model_hot[k] + 1) : 0;
       m.bin_values[k].hot = hot;
+      target = s[k];
+      if (model_learn < 4 || model_learn < c.learn_frames) begin
+        target = (s[(k+254)%256] + 2 * s[(k+255)%256] + 2 * s[k] + 2 * s[(k+1)%256] +
+                  s[(k+2)%256]) >>> 3;
+      end
       if (model_learn == 3) begin
-        model_floor[k] = s[k];
+        model_floor[k] = target;
       end else if (model_learn >= 4) begin
         if (!(m.bin_values[k].near && hot <= c.freeze_max)) begin
-          model_floor[k] = model_floor[k] + ((s[k] - model_floor[k]) >>> c.floor_shift);
+          model_floor[k] = model_floor[k] + ((target - model_floor[k]) >>> c.floor_shift);
         end
       end
       model_hot[k] = hot;
