@@ -12,8 +12,10 @@ module tb_cbd_allocator;
   localparam int unsigned NumEntries = NumContexts + cbd_pkg::DefaultCfg.num_untracked;
   localparam int unsigned NumSegments = cbd_pkg::DefaultCfg.num_segments;
   localparam int unsigned ExpiredW = $clog2(NumEntries + 1);
-  localparam int ConfirmFrames4800 = 10;  // C, frames from first sighting to confirmation
-  localparam int ConfirmFrames2400 = 16;
+  localparam int ConfirmSightings4800 = 10;  // C
+  localparam int ConfirmSightings2400 = 16;
+  localparam int ConfirmWindow = 24;  // frames from the first sighting
+  localparam int SightingMax = 31;
 
   // SETTINGS AS SOFTWARE WROTE THEM
 
@@ -76,6 +78,7 @@ module tb_cbd_allocator;
     state_e    state        [ NumEntries];
     int        tone         [ NumEntries];
     longint    power        [ NumEntries];
+    int        sightings    [ NumEntries];
     longint    first        [ NumEntries];
     longint    last         [ NumEntries];
     longint    estimate     [ NumEntries];
@@ -165,8 +168,10 @@ module tb_cbd_allocator;
           tone[hit]  = tone_value;
           power[hit] = power_value;
         end
-        needed = (rate[hit] == 1) ? ConfirmFrames4800 : ConfirmFrames2400;
-        if (state[hit] == Pending && frame - first[hit] >= needed) begin
+        if (state[hit] != Pending) return;
+        if (sightings[hit] < SightingMax) sightings[hit]++;
+        needed = (rate[hit] == 1) ? ConfirmSightings4800 : ConfirmSightings2400;
+        if (sightings[hit] >= needed && frame - first[hit] < ConfirmWindow) begin
           int band_now;
           band_now = lookup(tone[hit]);
           if (!now.alloc_enable || band_now < 0) begin
@@ -208,6 +213,7 @@ module tb_cbd_allocator;
           if (!now.alloc_enable) counts.ignored++;
           tone[e] = tone_value;
           power[e] = power_value;
+          sightings[e] = 1;
           first[e] = frame;
           last[e] = frame;
           estimate[e] = 128 * (frame - 3) - now.guard;
@@ -675,7 +681,7 @@ module tb_cbd_allocator;
     foreach (taken[i]) begin
       expect_equal($sformatf("context of token %0d", i), taken[i].ctx, i);
       expect_equal($sformatf("tone of token %0d", i), taken[i].tone, order[i]);
-      expect_equal($sformatf("frame of token %0d", i), taken[i].frame, 10 + ConfirmFrames4800);
+      expect_equal($sformatf("frame of token %0d", i), taken[i].frame, 10 + ConfirmSightings4800 - 1);
     end
   endtask
 
@@ -696,7 +702,7 @@ module tb_cbd_allocator;
     expect_equal("balance", seen.detections, 0 + seen.drops + $countones(busy));
   endtask
 
-  // Preamble lines at f +- Rs/2 for fewer than C frames are never confirmed
+  // Preamble lines at f +- Rs/2 seen in fewer than C frames are never confirmed
   task automatic test_preamble_lines();
     start_test("preamble_lines");
     written.segment[1] = '{
@@ -717,17 +723,17 @@ module tb_cbd_allocator;
     };
     // 4,800 baud: carrier for 16 frames, then lines 8 bins away for C - 1 frames
     add_carrier(2000, 10, 25);
-    add_carrier(2000 - 2048, 26, 25 + ConfirmFrames4800 - 1);
-    add_carrier(2000 + 2048, 26, 25 + ConfirmFrames4800 - 1);
+    add_carrier(2000 - 2048, 26, 25 + ConfirmSightings4800 - 1);
+    add_carrier(2000 + 2048, 26, 25 + ConfirmSightings4800 - 1);
     // 2,400 baud: carrier for 32 frames, then lines 4 bins away for C - 1 frames
     add_carrier(-20000, 10, 41);
-    add_carrier(-20000 - 1024, 42, 41 + ConfirmFrames2400 - 1);
-    add_carrier(-20000 + 1024, 42, 41 + ConfirmFrames2400 - 1);
-    // Boundary: a tone seen for C frames stays pending, one seen for C + 1 frames is confirmed
-    add_carrier(9000, 60, 60 + ConfirmFrames4800 - 1);
-    add_carrier(12000, 60, 60 + ConfirmFrames4800);
-    add_carrier(-15000, 60, 60 + ConfirmFrames2400 - 1);
-    add_carrier(-18000, 60, 60 + ConfirmFrames2400);
+    add_carrier(-20000 - 1024, 42, 41 + ConfirmSightings2400 - 1);
+    add_carrier(-20000 + 1024, 42, 41 + ConfirmSightings2400 - 1);
+    // Boundary: a tone seen in C - 1 frames stays pending, one seen in C frames is confirmed
+    add_carrier(9000, 60, 60 + ConfirmSightings4800 - 2);
+    add_carrier(12000, 60, 60 + ConfirmSightings4800 - 1);
+    add_carrier(-15000, 60, 60 + ConfirmSightings2400 - 2);
+    add_carrier(-18000, 60, 60 + ConfirmSightings2400 - 1);
     finish_test(85);
     expect_equal("detections", seen.detections, 4);
     expect_equal("expired", seen.expired, 6);
@@ -735,6 +741,30 @@ module tb_cbd_allocator;
       if (taken[i].tone != 2000 && taken[i].tone != -20000 && taken[i].tone != 12000 &&
           taken[i].tone != -18000)
         fail($sformatf("tone %0d confirmed", taken[i].tone));
+    end
+  endtask
+
+  // At 2,400 baud the C-th sighting must come within 24 frames of the first. A tone that misses
+  // the window stays pending, keeps merging and expires.
+  task automatic test_confirm_window();
+    int late_merges;
+    start_test("confirm_window");
+    written.segment[0].rate = 0;
+    // C-th sighting at f - first = 23
+    add_carrier(1000, 10, 17);
+    add_carrier(1000, 19, 10 + ConfirmWindow - 1, 2);
+    // C-th sighting at f - first = 24, then every second frame until frame 50
+    add_carrier(5000, 10, 16);
+    add_carrier(5000, 18, 50, 2);
+    late_merges = (50 - 18) / 2 + 1 + (16 - 10);
+    finish_test(60);
+    expect_equal("detections", seen.detections, 1);
+    expect_equal("expired", seen.expired, 1);
+    expect_equal("merges", seen.merges, (ConfirmSightings2400 - 1) + late_merges);
+    expect_equal("tokens", taken.size(), 1);
+    if (taken.size() == 1) begin
+      expect_equal("tone", taken[0].tone, 1000);
+      expect_equal("frame", taken[0].frame, 10 + ConfirmWindow - 1);
     end
   endtask
 
@@ -749,9 +779,9 @@ module tb_cbd_allocator;
     add_carrier(5000, 50, 65);
     // Confirmed while disabled, then enabled again: never allocated
     add_carrier(-7000, 60, 90);
-    wait_frame(60 + ConfirmFrames4800 - 7);
+    wait_frame(60 + ConfirmSightings4800 - 7);
     written.alloc_enable = 1'b0;
-    wait_frame(60 + ConfirmFrames4800 + 3);
+    wait_frame(60 + ConfirmSightings4800 + 3);
     written.alloc_enable = 1'b1;
     finish_test(95);
     expect_equal("detections", seen.detections, 1);
@@ -759,7 +789,7 @@ module tb_cbd_allocator;
     expect_equal("ignored", seen.ignored, 2);
     expect_equal("expired", seen.expired, 0);
     if (taken.size() == 1) begin
-      expect_equal("confirmation frame", taken[0].frame, 50 + ConfirmFrames4800);
+      expect_equal("confirmation frame", taken[0].frame, 50 + ConfirmSightings4800 - 1);
     end
   endtask
 
@@ -814,11 +844,11 @@ module tb_cbd_allocator;
       case (taken[i].tone)
         -2000, -1200: begin
           expect_equal("segment", taken[i].segment, 0);
-          expect_equal("frame", taken[i].frame, 10 + ConfirmFrames2400);
+          expect_equal("frame", taken[i].frame, 10 + ConfirmSightings2400 - 1);
         end
         0, 3000: begin
           expect_equal("segment", taken[i].segment, 1);
-          expect_equal("frame", taken[i].frame, 10 + ConfirmFrames4800);
+          expect_equal("frame", taken[i].frame, 10 + ConfirmSightings4800 - 1);
         end
         7000: expect_equal("segment", taken[i].segment, 3);
         default: fail($sformatf("tone %0d confirmed", taken[i].tone));
@@ -840,7 +870,7 @@ module tb_cbd_allocator;
     add_carrier(1000, 10, 30);  // confirmed under the first table
     add_carrier(4000, 20, 40);  // first seen at 4,800 baud, confirmed under the second
     add_carrier(-4000, 25, 50);  // first seen at 2,400 baud
-    wait_frame(10 + ConfirmFrames4800 + 1);
+    wait_frame(10 + ConfirmSightings4800 + 1);
     written.segment[0] = '{
         enable: 1'b1,
         low: -10000,
@@ -880,15 +910,15 @@ module tb_cbd_allocator;
         1000: begin
           expect_equal("first mode", taken[i].mode, 0);
           expect_equal("first rate", taken[i].rate, 1);
-          expect_equal("first frame", taken[i].frame, 10 + ConfirmFrames4800);
+          expect_equal("first frame", taken[i].frame, 10 + ConfirmSightings4800 - 1);
         end
         4000: begin
           expect_equal("second mode", taken[i].mode, 1);
           expect_equal("second rate", taken[i].rate, 0);
           expect_equal("second payload", taken[i].payload, 1200);
-          expect_equal("second frame", taken[i].frame, 20 + ConfirmFrames4800);
+          expect_equal("second frame", taken[i].frame, 20 + ConfirmSightings4800 - 1);
         end
-        -4000:   expect_equal("third frame", taken[i].frame, 25 + ConfirmFrames2400);
+        -4000:   expect_equal("third frame", taken[i].frame, 25 + ConfirmSightings2400 - 1);
         default: fail($sformatf("tone %0d confirmed", taken[i].tone));
       endcase
     end
@@ -906,7 +936,7 @@ module tb_cbd_allocator;
         rate: 1,
         payload: 500
     };
-    confirm = 10 + ConfirmFrames4800;
+    confirm = 10 + ConfirmSightings4800 - 1;
     add_carrier(100, 10, 30);  // first in bin order
     add_carrier(-512, 10, 30);  // last in bin order
     // The first token of the confirmation frame is held past the next tick, which brings new
@@ -942,7 +972,7 @@ module tb_cbd_allocator;
     expect_equal("merges", seen.merges, 1 + 14);
     if (taken.size() == 1) begin
       expect_equal("tone", taken[0].tone, 1000);
-      expect_equal("frame", taken[0].frame, 10 + ConfirmFrames4800);
+      expect_equal("frame", taken[0].frame, 10 + ConfirmSightings4800 - 1);
     end
   endtask
 
@@ -955,18 +985,18 @@ module tb_cbd_allocator;
     add_peak(10, 1900, 100);
     add_peak(11, 2100, 500);  // stronger: the tone becomes 2100, in segment 1
     add_peak(12, 1950, 500);  // as strong: no change
-    confirm = 10 + ConfirmFrames4800;
+    confirm = 10 + ConfirmSightings4800 - 1;
     add_carrier(2100, 13, confirm, 1, 200);
     // Tracked: a stronger peak no longer moves the tone, so 2860 is a new tone
     add_carrier(2480, confirm + 1, confirm + 3, 1, 9000);
     add_peak(confirm + 4, 2860);
     // The confirming peak itself is the strongest
-    add_carrier(-5000, 40, 40 + ConfirmFrames4800 - 1, 1, 100);
-    add_peak(40 + ConfirmFrames4800, -5100, 800);
+    add_carrier(-5000, 40, 40 + ConfirmSightings4800 - 2, 1, 100);
+    add_peak(40 + ConfirmSightings4800 - 1, -5100, 800);
     finish_test(60);
     expect_equal("detections", seen.detections, 2);
     expect_equal("expired", seen.expired, 1);
-    expect_equal("merges", seen.merges, 2 + (ConfirmFrames4800 - 2) + 3 + ConfirmFrames4800);
+    expect_equal("merges", seen.merges, 2 + (ConfirmSightings4800 - 3) + 3 + (ConfirmSightings4800 - 1));
     foreach (taken[i]) begin
       if (taken[i].frame == confirm) begin
         expect_equal("moved tone", taken[i].tone, 2100);
@@ -974,7 +1004,7 @@ module tb_cbd_allocator;
         expect_equal("mode of the moved tone", taken[i].mode, 2);
       end else begin
         expect_equal("tone of the confirming peak", taken[i].tone, -5100);
-        expect_equal("frame", taken[i].frame, 40 + ConfirmFrames4800);
+        expect_equal("frame", taken[i].frame, 40 + ConfirmSightings4800 - 1);
       end
     end
   endtask
@@ -983,16 +1013,16 @@ module tb_cbd_allocator;
   task automatic test_busy_line();
     start_test("busy_line");
     add_carrier(4000, 10, 25);  // context 0, then its lines at 4,800 baud
-    add_carrier(4000 - 2048, 26, 25 + ConfirmFrames4800 - 1);
-    add_carrier(4000 + 2048, 26, 25 + ConfirmFrames4800 - 1);
-    add_carrier(4000 + 2048, 25 + ConfirmFrames4800, 49);  // a new burst on the upper line
+    add_carrier(4000 - 2048, 26, 25 + ConfirmSightings4800 - 1);
+    add_carrier(4000 + 2048, 26, 25 + ConfirmSightings4800 - 1);
+    add_carrier(4000 + 2048, 25 + ConfirmSightings4800, 49);  // a new burst on the upper line
     finish_test(60);
     expect_equal("detections", seen.detections, 2);
     expect_equal("expired", seen.expired, 1);
     expect_equal("tokens", taken.size(), 2);
     if (taken.size() == 2) begin
       expect_equal("second tone", taken[1].tone, 4000 + 2048);
-      expect_equal("second frame", taken[1].frame, 26 + ConfirmFrames4800);
+      expect_equal("second frame", taken[1].frame, 26 + ConfirmSightings4800 - 1);
       expect_equal("second context", taken[1].ctx, 1);
     end
   endtask
@@ -1003,10 +1033,10 @@ module tb_cbd_allocator;
     start_test("release_rule");
     for (int i = 0; i < 32; i++) add_carrier(tone_of_bin(-48 + 3 * i), 10, 30);
     // Tones that confirm in frames 50, 51 and 62
-    add_carrier(tone_of_bin(100), 50 - ConfirmFrames4800, 55);
-    add_carrier(tone_of_bin(110), 51 - ConfirmFrames4800, 55);
-    add_carrier(tone_of_bin(-100), 62 - ConfirmFrames4800, 65);
-    add_carrier(tone_of_bin(-110), 62 - ConfirmFrames4800, 65);
+    add_carrier(tone_of_bin(100), 50 - ConfirmSightings4800 + 1, 55);
+    add_carrier(tone_of_bin(110), 51 - ConfirmSightings4800 + 1, 55);
+    add_carrier(tone_of_bin(-100), 62 - ConfirmSightings4800 + 1, 65);
+    add_carrier(tone_of_bin(-110), 62 - ConfirmSightings4800 + 1, 65);
     f = 50;
     // Stamp 128 f + 255 (the tick cycle of frame f) frees ctx 5 for frame f,
     // stamp 128 f + 256 frees ctx 3 only for frame f + 1
@@ -1112,7 +1142,7 @@ module tb_cbd_allocator;
         tone_of_bin(5): expect_equal("start near zero", taken[i].start, 0);
         tone_of_bin(15): expect_equal("start from estimate", taken[i].start, 128 * 94 - 256);
         tone_of_bin(25): begin
-          expect_equal("start at limit", taken[i].start, 128 * (130 + ConfirmFrames4800) - 7424);
+          expect_equal("start at limit", taken[i].start, 128 * (130 + ConfirmSightings4800 - 1) - 7424);
         end
         default: fail("unexpected tone");
       endcase
@@ -1208,6 +1238,7 @@ module tb_cbd_allocator;
     test_thirty_two_tones();
     test_drop_thirty_third();
     test_preamble_lines();
+    test_confirm_window();
     test_enable_mid_carrier();
     test_out_of_band();
     test_merge_rule();
