@@ -177,6 +177,8 @@ module cbd_scanner_fft #(
   // Slot n reads butterfly n in phases 0 and 1, turns butterfly n - 1 through the multiplier
   // and writes butterfly n - 2 in phases 2 and 3. The first butterflies of a stage touch
   // addresses that the previous stage wrote long before, so no drain is needed between stages.
+  // Each product is registered and summed a cycle later, which keeps the adder off the
+  // multiplier's path, so the outputs of butterfly n - 2 are formed in phase 0 of slot n.
   logic        [   SlotW-1:0] slot_q;
   logic        [         1:0] phase_q;
   logic                       read_slot;
@@ -196,6 +198,7 @@ module cbd_scanner_fft #(
   logic        [   AddrW-1:0] next_b_q;
   logic        [   AddrW-1:0] write_a_q;
   logic        [   AddrW-1:0] write_b_q;
+  logic signed [ProductW-1:0] product_q;
   logic signed [    SumW-1:0] real_sum_q;  // br C + bi S
   logic signed [    SumW-1:0] imag_sum_q;  // bi C - br S
   logic signed [RotatedW-1:0] rotated_re;
@@ -242,27 +245,28 @@ module cbd_scanner_fft #(
 
   always_ff @(posedge clk_i) begin
     if (state_q == FftButterfly) begin
+      product_q <= mul_p_i;
       unique case (phase_q)
         2'd0: begin
-          real_sum_q <= real_sum_q + SumW'(mul_p_i);
-        end
-        2'd1: begin
-          a_q        <= ram_rdata_i;
-          imag_sum_q <= SumW'(mul_p_i);
-        end
-        2'd2: begin
-          b_q        <= ram_rdata_i;
-          imag_sum_q <= imag_sum_q - SumW'(mul_p_i);
-          cosine_q   <= TWIDDLE_COS[twiddle_index];
-          sine_q     <= TWIDDLE_SIN[twiddle_index];
-        end
-        2'd3: begin
-          real_sum_q <= SumW'(mul_p_i);
+          real_sum_q <= SumW'(product_q);
           a_hold_q   <= a_q;
           out_a_q.re <= ValueW'(upper_re >>> 1);
           out_a_q.im <= ValueW'(upper_im >>> 1);
           out_b_q.re <= ValueW'(lower_re >>> 1);
           out_b_q.im <= ValueW'(lower_im >>> 1);
+        end
+        2'd1: begin
+          a_q        <= ram_rdata_i;
+          real_sum_q <= real_sum_q + SumW'(product_q);
+        end
+        2'd2: begin
+          b_q        <= ram_rdata_i;
+          imag_sum_q <= SumW'(product_q);
+          cosine_q   <= TWIDDLE_COS[twiddle_index];
+          sine_q     <= TWIDDLE_SIN[twiddle_index];
+        end
+        2'd3: begin
+          imag_sum_q <= imag_sum_q - SumW'(product_q);
           next_a_q   <= addr_a;
           next_b_q   <= addr_b;
           write_a_q  <= next_a_q;
@@ -389,8 +393,8 @@ module cbd_scanner_fft #(
   // The scaling keeps every value within 16 bits, so the dropped top bit is a sign copy
   values_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == FftButterfly && phase_q == 2'd3 && slot_q >= SlotW'(1)
-                   && slot_q <= SlotW'(Butterflies)
+                   state_q == FftButterfly && phase_q == 2'd0 && slot_q >= SlotW'(2)
+                   && slot_q <= SlotW'(Butterflies + 1)
                    |-> upper_re[UpperW-1:ValueW] inside {'0, '1}
                    && upper_im[UpperW-1:ValueW] inside {'0, '1}
                    && lower_re[UpperW-1:ValueW] inside {'0, '1}
