@@ -569,23 +569,59 @@ module cbd_allocator #(
   // Settings and frame figures of the marker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_enable_q  <= 1'b0;
-      radius_q        <= '0;
-      guard_q         <= '0;
-      segments_q      <= '0;
-      burst_cfg_q     <= '0;
-      frame_q         <= '0;
+      alloc_enable_q <= 1'b0;
+      radius_q       <= '0;
+      guard_q        <= '0;
+      segments_q     <= '0;
+      burst_cfg_q    <= '0;
+      frame_q        <= '0;
+    end else if (state_q == StAge) begin
+      alloc_enable_q <= alloc_enable_i;
+      radius_q       <= merge_radius_i;
+      guard_q        <= guard_i;
+      segments_q     <= segments_i;
+      burst_cfg_q    <= burst_cfg_i;
+      frame_q        <= peak_frame_q;
+    end
+  end
+
+  // The start figures 128 (f - 3) and 128 (f - 58) are subtracted in frames, the low half in
+  // the aging and the high half with its borrow a cycle later. The first peak of the frame
+  // reads them two cycles after the aging at the earliest.
+  localparam int unsigned LowW = FullFrameW / 2;
+  localparam int unsigned HighW = CountW + 1 - FrameShift - LowW;
+  localparam int unsigned EstimateFrames = EstimateOffset >> FrameShift;
+  localparam int unsigned BacklogFrames = BacklogLimit >> FrameShift;
+
+  logic                     aged_q;
+  logic [           LowW:0] estimate_low_q;  // with the borrow on top
+  logic [           LowW:0] floor_low_q;
+  logic [FullFrameW-1:LowW] frame_high_q;
+  logic [        HighW-1:0] estimate_high;
+  logic [        HighW-1:0] floor_high;
+
+  assign estimate_high = HighW'(frame_high_q) - HighW'(estimate_low_q[LowW]);
+  assign floor_high    = HighW'(frame_high_q) - HighW'(floor_low_q[LowW]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_q          <= 1'b0;
+      estimate_low_q  <= '0;
+      floor_low_q     <= '0;
+      frame_high_q    <= '0;
       estimate_base_q <= '0;
       start_floor_q   <= '0;
-    end else if (state_q == StAge) begin
-      alloc_enable_q  <= alloc_enable_i;
-      radius_q        <= merge_radius_i;
-      guard_q         <= guard_i;
-      segments_q      <= segments_i;
-      burst_cfg_q     <= burst_cfg_i;
-      frame_q         <= peak_frame_q;
-      estimate_base_q <= (CountW + 1)'({marker_frame_q, 7'd0}) - (CountW + 1)'(EstimateOffset);
-      start_floor_q   <= (CountW + 1)'({marker_frame_q, 7'd0}) - (CountW + 1)'(BacklogLimit);
+    end else begin
+      aged_q <= (state_q == StAge);
+      if (state_q == StAge) begin
+        estimate_low_q <= {1'b0, marker_frame_q[LowW-1:0]} - (LowW + 1)'(EstimateFrames);
+        floor_low_q    <= {1'b0, marker_frame_q[LowW-1:0]} - (LowW + 1)'(BacklogFrames);
+        frame_high_q   <= marker_frame_q[FullFrameW-1:LowW];
+      end
+      if (aged_q) begin
+        estimate_base_q <= {estimate_high, estimate_low_q[LowW-1:0], FrameShift'(0)};
+        start_floor_q   <= {floor_high, floor_low_q[LowW-1:0], FrameShift'(0)};
+      end
     end
   end
 
@@ -744,6 +780,10 @@ module cbd_allocator #(
       detect_count_q + 32'(events_q.detection) ==
       release_count_total_q + drop_count_q + 32'(events_q.drop) + busy_total)
   else $error("cbd_allocator: detections differ from records + drops + busy");
+
+  start_figures_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aged_q |-> state_q != StApply)
+  else $error("cbd_allocator: peak applied before the start figures of its frame were formed");
 
   peak_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
