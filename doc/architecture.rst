@@ -91,7 +91,7 @@ Power, moving sum and floor
 - Bin power is ``P = Xr^2 + Xi^2``, unsigned 32 bits.
 - The moving sum ``S[k]`` is the sum of the last four processed frames' powers, 34 bits. After reset, a late frame or a scanner restart the history is empty, and missing frames count as zero.
 - The learning count L counts processed frames since that restart, saturating at 255. The frame being processed has L = 0 for the first frame. The hot counts are cleared with the history. A restart does not clear the floor.
-- The floor ``F[k]`` is unsigned 34 bits. It follows a target ``T[k]``, which is the five-bin sum ``(S[k-2] + 2 S[k-1] + 2 S[k] + 2 S[k+1] + S[k+2]) >> 3`` (neighbours modulo 256, 37 bits before the shift) while L is below the learning frames setting or below 4, and ``S[k]`` from then on. In the frame with L = 3 the floor is loaded with ``T[k]``. In later frames it is updated after the peak tests of that frame, as below, and the tests of a frame always use the floor from before its update.
+- The floor ``F[k]`` is unsigned 34 bits. It follows a target ``T[k]``. While L is below the learning frames setting or below 4, T is the five-bin sum ``(S[k-2] + 2 S[k-1] + 2 S[k] + 2 S[k+1] + S[k+2]) >> 3`` (neighbours modulo 256, 37 bits before the shift) held to at most ``2 S[k]``. From then on T is ``S[k]``. In the frame with L = 3 the floor is loaded with ``T[k]``. In later frames it is updated after the peak tests of that frame, as below, and the tests of a frame always use the floor from before its update.
 
 Peak tests
 ~~~~~~~~~~
@@ -109,19 +109,25 @@ Floor freeze and update
 
 For every bin, ``near[k]`` is true when any bin within k - 2 to k + 2 passes the alpha test in this frame. In frames with L below 4 the alpha test and near are false and H is set to 0. The hot count ``H[k]`` (6 bits) becomes ``min(H[k] + 1, 63)`` when near and 0 otherwise. From L = 4 on, the floor is updated with ``F = F + ((T - F) >>> shift)``, using the floor shift setting and a signed difference, unless near is true and the new H is at most the freeze setting. A floor therefore stays frozen for at most the freeze setting (default 48 frames, the carrier, preamble and moving-sum tail of a 2,400-baud burst), so a steady interferer sinks into its own floor.
 
-We learn the floor from five bins because a single bin's moving sum of noise spreads too widely. Loaded from one four-frame sum, a floor could start at a third of the noise power, pass its own alpha test on noise, freeze itself and give false peaks for tens of frames after learning. The five-bin target spreads much less at the end of learning, close to the steady state. It also rises less while a new carrier builds up in its moving sum, so the floor under a carrier that appears during learning still freezes near the noise level. A carrier present at L = 3 sinks into the floors of its own bin and two bins either side until they adapt after learning. The floor is per bin again once the peak tests start, so a sloped noise spectrum is followed bin by bin in the steady state.
+We learn the floor from five bins because a single bin's moving sum of noise spreads too widely. Loaded from one four-frame sum, a floor could start at a third of the noise power, pass its own alpha test on noise, freeze itself and give false peaks for tens of frames after learning. The five-bin target spreads much less at the end of learning, close to the steady state. It also rises less while a new carrier builds up in its moving sum, so the floor under a carrier that appears during learning still freezes near the noise level. The floor is per bin again once the peak tests start, so a sloped noise spectrum is followed bin by bin in the steady state.
 
-The figures below come from ``make scanner-noise`` (noise alone at the level of the scanner's unit test, default settings), run on the model with the single-sum load and with the five-bin target.
+The limit of ``2 S[k]`` keeps a strong tone that is on during learning out of its neighbours' floors. Without it, the Hann leakage of a tone at level Pc puts about 0.19 Pc into the five-bin sum two bins away and Pc/32 three bins away, where the bins' own sums hold only noise. After learning such a floor decays by 1/16 a frame towards a sum that already holds any new carrier there, so a new carrier 900 Hz from a tone 20 dB stronger failed its alpha test in every frame and was never detected. With the limit a floor learns at most twice its own sum, and a tone present at L = 3 still sinks into the floor of its own bin.
 
-===================================================  ================  ================
-Noise only, 4,000 runs                                single-sum load   five-bin target
-===================================================  ================  ================
-peaks per frame, 18 frames after 16 learning frames  0.0239            0.0024
-runs with a peak in those 18 frames                  22.1%             2.4%
-peaks per frame from frame 200 (20 long runs)        0.0014            0.0014
-===================================================  ================  ================
+We also tried a floor learnt in time alone (loaded with S at L = 3, then updated towards S with a step of ``floor(log2(L - 2))``, capped at the floor shift). It keeps the tone out of the neighbours' floors as well, but gives 0.0118 peaks per frame on noise after learning, five times the five-bin figure.
 
-The steady state is not changed, and at its rate about one run in 40 still sees a peak in 18 frames. Such peaks are single sightings, which the allocator's confirmation rule absorbs.
+The figures below come from ``make scanner-noise`` (noise alone at the level of the scanner's unit test, default settings), run on the model with each learning rule.
+
+===================================================  ===============  ===============  ====================
+Noise only, 4,000 runs                               single-sum load  five-bin target  five-bin, at most 2 S
+===================================================  ===============  ===============  ====================
+peaks per frame, 18 frames after 16 learning frames  0.0239           0.0024           0.0034
+runs with a peak in those 18 frames                  22.1%            2.4%             3.5%
+peaks per frame from frame 200 (20 long runs)        0.0014           0.0014           0.0014
+===================================================  ===============  ===============  ====================
+
+The steady state is not changed, and at its rate about one run in 30 still sees a peak in 18 frames. Such peaks are single sightings, which the allocator's confirmation rule absorbs.
+
+``make scanner-neighbour`` runs a carrier at Eb/N0 of 6 dB that starts at L = 16 beside a tone that was on from the start: 900 Hz from a bin-centred tone 10 dB and 20 dB stronger, and 1,200 Hz from a tone 20 dB stronger midway between bins, 10 trials each. The carrier's bin must be a peak in at least C = 10 frames. With the limit the fewest are 13, 13 and 15 frames, and with the plain five-bin target none.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -144,7 +150,7 @@ DROPPED     confirmed tone that found no free context
 IGNORED     tone seen first while allocation was disabled, or confirmed while disabled
 ==========  ====================================================
 
-When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took a peak while pending, 5 bits, saturating at 31), its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
+When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took at least one peak while pending, 5 bits, saturating at 31), its C, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
 
 Frame marker
 ~~~~~~~~~~~~
@@ -162,11 +168,13 @@ Each peak of frame f is handled in bin order:
 
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
-3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments, and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
-4. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is 10 sightings at 4,800 baud, one more than the longest run of frames in which the alternating preamble of a burst can show its lines at f +- Rs/2 (``(32 sps + 640) / 128``, 9 frames). At 2,400 baud C is 16, which also leaves room for the RRC tails. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length, while C comes from the rate stored at the first sighting. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
+3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments if the entry has taken no earlier peak in frame f, and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
+4. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
 5. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
-Confirmation replaces any merge rule around f +- Rs/2. A preamble line is seen in too few frames to reach C, and a noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames. A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop. A real burst that starts near a busy context's preamble line is confirmed like any other.
+Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble of a burst shows lines at f +- Rs/2 for at most ``(32 sps + 640) / 128`` frames, 9 at 4,800 baud and 13 at 2,400 baud, so each C is one more than the longest line that can fall in the entry's segment. A 2,400-baud line lies 1,200 Hz from its carrier and can fall in a neighbouring 4,800-baud segment, which is why such entries near a 2,400-baud segment need 14. At 2,400 baud C is 16, which also leaves room for the RRC tails. A noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames. A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop. A real burst that starts near a busy context's preamble line is confirmed like any other.
+
+C comes from the segments at the first sighting. A 4,800-baud carrier whose first, poorly placed tone falls in a 2,400-baud segment, or whose segment changes rate by a commit before its confirmation, needs 16 sightings, which a carrier hidden in some frames can miss.
 
 We count sightings rather than wait for a sighting C frames after the first, because in a crowded band the neighbours' preamble lines can hide a 4,800-baud carrier in the last frames before its preamble. With 32 bursts starting within three frames, one carrier of the seed of ``test-top-capacity-close`` was seen in 10 frames in a row and then never again, so a rule on ``f - first`` lost it. The limit of 24 frames on ``f - first`` bounds the backlog at allocation (see the cycle budget).
 
@@ -185,12 +193,11 @@ In a failing run with starts over six frames that we traced, one carrier was see
 Bursts in adjacent bins
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Two bursts whose carriers lie one or two scanner bins apart and that start in the same frame give these outcomes under the peak tests and the merge radius (384, 1.5 bins):
+The outcomes that verification checks for two bursts one or two scanner bins apart are stated in ``interface.rst``. They follow from the peak tests and the merge radius (384, 1.5 bins):
 
-- 300 Hz apart: exactly one detection and one record. Adjacent bins cannot both be peaks (largest within one bin), so each frame gives at most one peak from the pair, and the interpolated tones of these peaks fall within the merge radius of one entry, which takes them all. The record holds whichever carrier the demodulator locks to, or neither (NO_UW or LOST), depending on the carriers' phases. The other burst gets no record and no drop.
-- 600 Hz apart: the bin between the carriers holds the leakage of both and their beat, which is the same in every frame for an exact spacing. Bin-centred carriers of amplitudes A and B with phase difference D at every frame start (the difference of the channel generator's carrier phases when both bursts start at a frame start) give ``S[k+1] / S[k] = (A^2 + B^2 + 2 A B cos D) / (4 A^2)``, so the carrier A passes its shoulder test towards B only when ``64 A^2 > beta (A^2 + B^2 + 2 A B cos D)``. At equal amplitudes and the default beta this is ``cos D < -1/3``. Both carriers are then detected, the peaks lie 512 apart and stay in two entries, and there are two records, each on its own carrier. Otherwise the carrier fails in most frames. With equal amplitudes and D near 0 there is at most one detection and usually none, and neither burst is dropped.
-
-``make model-adjacent`` checks these outcomes on the model at both rates with equal Eb/N0 of 10 dB and the same start sample: 300 Hz apart at 8 phases (one detection and one record each time), 600 Hz apart at D of 150, 180 and 210 degrees (two detections, two OK records, each within 150 Hz of its own carrier and measured within 7 Hz) and at D of 330, 0 and 30 degrees (none, except one detection at 4,800 baud and 0 degrees).
+- 300 Hz apart, adjacent bins cannot both be peaks (largest within one bin), so each frame gives at most one peak from the pair. The four-frame sum cancels the alternating beat, and the interpolated tones of these peaks fall within the merge radius of one entry, which takes them all. One burst is always lost.
+- 600 Hz apart, the bin between the carriers holds the leakage of both and their beat, which is the same in every frame for an exact spacing. Bin-centred carriers of amplitudes A and B with phase difference D at every frame start give ``S[k+1] / S[k] = (A^2 + B^2 + 2 A B cos D) / (4 A^2)``, so the carrier A passes its shoulder test towards B only when ``64 A^2 > beta (A^2 + B^2 + 2 A B cos D)``. At equal amplitudes and the default beta this is ``cos D < -1/3``. The peaks then lie 512 apart and stay in two entries. Otherwise both carriers fail in most frames. Off the bin centres the range of D shrinks, and midway between bins each shoulder test sees the other carrier's two bins, so neither burst is found at any D.
+- A spacing a little off 600 Hz makes D drift from frame to frame. A middle-bin peak can then create one entry that takes the peaks of both carriers, giving one detection for two bursts, or neither carrier reaches C.
 
 Allocation
 ~~~~~~~~~~
@@ -451,7 +458,18 @@ speed with all 32 backlogged                       2.42x        2.48x
 
 The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 709 cycles at 4,800 baud (three per burst) and 669 at 2,400. The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
-The backlog at allocation is the four-frame window, the guard and ``f - first`` frames of the confirming peak. A carrier seen in every frame is confirmed at ``f - first = C - 1``, with 1,792 samples (23.3 ms) at 4,800 baud and 2,560 samples (33.3 ms) at 2,400, with the default guard. The limit of 24 frames holds it to 3,584 samples (46.7 ms) at either rate. At 2.42 and 2.48 times real time that is cleared within 33 ms and 32 ms, inside the 40 ms target.
+The start estimate is ``128 (first - 3) - guard`` and allocation comes no earlier than the tick of frame f (sample ``128 f + 255``), so the backlog at allocation is at least ``128 (f - first) + 640 + guard`` samples. A carrier seen in every frame is confirmed at ``f - first = C - 1``. With the default guard of 256 this gives:
+
+====================================  =================  ==========================
+Confirmation                          backlog, samples   time to clear
+====================================  =================  ==========================
+4,800 baud, C = 10                    2,048 (26.7 ms)    18.8 ms at 2.42x
+4,800 baud near 2,400 baud, C = 14    2,560 (33.3 ms)    23.5 ms at 2.42x
+2,400 baud, C = 16                    2,816 (36.7 ms)    24.8 ms at 2.48x
+``f - first = 23``                    3,840 (50.0 ms)    35.2 ms and 33.8 ms
+====================================  =================  ==========================
+
+The 40 ms target therefore holds for a ``GUARD`` of up to 778 samples. A larger guard moves the start estimate back, and at the start clamp (``128 f - 7424``) the backlog reaches 7,680 samples, about 70 ms to clear at 4,800 baud.
 
 RAMs
 ----

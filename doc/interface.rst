@@ -223,3 +223,15 @@ interrupt clear and event                   the bit stays set
 ==========================================  ====================================================================================
 
 The release rule makes the choice of context a function of the sample stream and the times records are sent. A context is released in the cycle its record's last word is accepted, and that cycle's sample count (the number of samples written before it) is its stamp. Frame f covers samples 128 f to 128 f + 255.
+
+Bursts in adjacent bins
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Two bursts of equal Eb/N0 whose carriers lie one or two scanner bins apart and that start together meet on one scanner bin. The outcomes are:
+
+- In every case detections equal records plus drops, and no burst is dropped.
+- 300 Hz apart: exactly one record. Its status and frequency are not specified, because it holds whichever carrier the demodulator locks to, or neither.
+- 600 Hz apart, both carriers bin-centred with the exact spacing and a carrier phase difference D from 150 to 210 degrees at every frame start: two records with status OK, each within 150 Hz of its own carrier.
+- Every other case: zero to two records, each with a frequency within 150 Hz of a carrier or of the midpoint between them.
+
+This is a limit of the scanner's resolution. At 300 Hz one burst is always lost. At 600 Hz both bursts are lost at most phases when bin-centred and at every phase midway between bins. No counter records these losses.

@@ -6,11 +6,13 @@
 #define MAX_AGE 2
 #define CONFIRM_4800 10
 #define CONFIRM_2400 16
+#define CONFIRM_NEAR_2400 14 /* 4,800-baud entry that can be a 2,400-baud preamble line */
 #define CONFIRM_WINDOW 24
+#define LINE_REACH 1024 /* 1,200 Hz, half the 2,400-baud symbol rate */
 #define BACKLOG 7424
 
 typedef struct tone_entry {
-  int state, tone, rate, ctx, seen; /* seen: frames with a sighting */
+  int state, tone, rate, ctx, confirm_after, seen; /* seen: frames with a sighting */
   long long first, last, start, power;
 } tone_entry;
 
@@ -46,6 +48,16 @@ static int lookup(int tone) {
     if ((segment[2] & 1) && low <= tone && tone <= high) return s;
   }
   return -1;
+}
+
+/* An enabled 2,400-baud segment within half its symbol rate and the radius of the tone */
+static int near_2400(int tone, int radius) {
+  for (int s = 0; s < CBD_SEGMENTS; s++) {
+    const unsigned *segment = alloc.settings.active[s];
+    int low = (short)(segment[0] & 0xFFFF), high = (short)(segment[1] & 0xFFFF), reach = LINE_REACH + radius;
+    if ((segment[2] & 1) && !((segment[2] >> 3) & 1) && low - reach <= tone && tone <= high + reach) return 1;
+  }
+  return 0;
 }
 
 static cbd_burst_cfg burst_settings(int segment) {
@@ -162,21 +174,24 @@ static int peak(long long frame, int tone, long long power) {
   /* merge */
   for (int e = 0; e < CBD_TONES; e++) {
     tone_entry *entry = &alloc.table[e];
-    int confirm_after = entry->rate ? CONFIRM_4800 : CONFIRM_2400;
     if (entry->state == CBD_TONE_FREE) {
       if (free_entry < 0) free_entry = e;
       continue;
     }
     if (llabs((long long)tone - entry->tone) > radius) continue;
-    entry->last = frame;
     cbd_count(CNT_MERGE, 1);
-    if (entry->state != CBD_TONE_PENDING) return CBD_ALLOC_MERGED;
+    if (entry->state != CBD_TONE_PENDING) {
+      entry->last = frame;
+      return CBD_ALLOC_MERGED;
+    }
     if (power > entry->power) {
       entry->tone = tone;
       entry->power = power;
     }
-    if (entry->seen < 31) entry->seen++;
-    if (entry->seen >= confirm_after && frame - entry->first < CONFIRM_WINDOW) return confirm(entry, frame);
+    /* one sighting a frame, however many peaks merge */
+    if (entry->last != frame && entry->seen < 31) entry->seen++;
+    entry->last = frame;
+    if (entry->seen >= entry->confirm_after && frame - entry->first < CONFIRM_WINDOW) return confirm(entry, frame);
     return CBD_ALLOC_MERGED;
   }
 
@@ -194,6 +209,7 @@ static int peak(long long frame, int tone, long long power) {
   entry->seen = 1;
   entry->start = CBD_FRAME_STEP * (frame - 3) - (CBD_WORD(&alloc.settings, REG_GUARD) & 0x1FFF);
   entry->rate = (alloc.settings.active[segment][2] >> 3) & 1;
+  entry->confirm_after = !entry->rate ? CONFIRM_2400 : near_2400(tone, (int)radius) ? CONFIRM_NEAR_2400 : CONFIRM_4800;
   entry->ctx = -1;
   if (CBD_WORD(&alloc.settings, REG_CTRL) & 2) {
     entry->state = CBD_TONE_PENDING;

@@ -127,7 +127,7 @@ int cbd_scan_run(const int *iq, unsigned scan_cfg, unsigned scan_freeze, long lo
     if (peak) scan.peak_bin[scan.peaks++] = k;
 
     /* hot count and floor, learnt from five bins until the peak tests start */
-    target = learn < peak_from ? (s2 + 2 * s1 + 2 * s + 2 * t1 + t2) >> 3 : s;
+    target = learn < peak_from ? min2((s2 + 2 * s1 + 2 * s + 2 * t1 + t2) >> 3, 2 * s) : s;
     scan.hot[k] = near ? (scan.hot[k] < 63 ? scan.hot[k] + 1 : 63) : 0;
     if (learn == 3)
       scan.floor[k] = target;

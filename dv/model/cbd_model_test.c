@@ -166,12 +166,14 @@ static void test_scanner(void) {
       sums &= cbd_model_scan_bin(k, CBD_BIN_SUM) == power[0][k] + power[1][k] + power[2][k] + power[3][k];
     }
 
-    /* While learning the floor follows the five-bin sum (S[k-2] + 2 S[k-1] + 2 S[k] + 2 S[k+1] + S[k+2]) / 8 */
+    /* While learning the floor follows the five-bin sum (S[k-2] + 2 S[k-1] + 2 S[k] + 2 S[k+1] + S[k+2]) / 8,
+       held to at most 2 S[k] */
     for (int k = 0; k < 256 && frame >= 3; k++) {
       long long pooled = 0, next = cbd_model_scan_bin(k, CBD_BIN_FLOOR_NEXT);
       int frozen = cbd_model_scan_bin(k, CBD_BIN_NEAR) && cbd_model_scan_bin(k, CBD_BIN_HOT) <= 48;
       for (int d = -2; d <= 2; d++) pooled += (d == -2 || d == 2 ? 1 : 2) * cbd_model_scan_bin((k + d + 256) % 256, CBD_BIN_SUM);
       pooled >>= 3;
+      if (pooled > 2 * cbd_model_scan_bin(k, CBD_BIN_SUM)) pooled = 2 * cbd_model_scan_bin(k, CBD_BIN_SUM);
       if (frame == 3) load &= next == pooled;
       if (frame > 3) {
         long long step = pooled - floor_before[k];
@@ -182,8 +184,8 @@ static void test_scanner(void) {
   }
   /* Each of the eight stages adds at most one LSB of rounding */
   check(worst <= 8.0, "scanner: FFT within %.2f LSB of a floating-point DFT", worst);
-  check(sums && load, "scanner: moving sum of four frames, floor loaded with the five-bin sum at L = 3");
-  check(learn, "scanner: floor updated towards the five-bin sum while learning");
+  check(sums && load, "scanner: moving sum of four frames, floor loaded with the learning target at L = 3");
+  check(learn, "scanner: floor updated towards the learning target while learning");
   cbd_chan_free(chan);
 }
 
