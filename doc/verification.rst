@@ -93,9 +93,18 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``model-capacity-close``
      - 32 bursts at 4,800 baud starting within three frames through the whole model, on the seed of ``test-top-capacity-close`` and 20 more
      - one record per burst, no drop, no stray record
+   * - ``model-capacity-spread`` (known issue)
+     - the same run with the starts spread over six frames, on the seed of ``test-top-capacity`` and 200 more
+     - one record per burst, no drop, no stray record
    * - ``model-adjacent``
-     - two bursts 300 Hz and 600 Hz apart starting together, both rates, against the outcomes stated in ``architecture.rst``
-     - carrier phases that give one, two and no detections
+     - two bursts starting together at both rates, 300 Hz apart at 8 phases, 600 Hz apart bin-centred at 12 phases and 75 Hz and 150 Hz off the bin centre at 4 phases each
+     - the outcomes stated in ``interface.rst``
+   * - ``model-line-segment``
+     - a 2,400-baud burst 1,000 Hz above a 4,800-baud segment, with free contexts and with all 32 busy, 10 seeds each
+     - one record on the carrier, or exactly one detection and one drop more than without the burst
+   * - ``scanner-neighbour``
+     - a carrier at Eb/N0 of 6 dB starting at L = 16, 900 Hz and 1,200 Hz from a tone 10 dB and 20 dB stronger that was on through learning
+     - a peak in at least C = 10 frames
    * - ``curves`` (longer run)
      - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps over 400 bursts per point in the region of the target and 100 elsewhere, UW lock on 2,000 bursts per rate, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
      - loss at 1e-3, read where the curve falls through 1e-3 for the last time, within 1.0 dB (1.5 dB OQPSK) of theory, every point above theory plus that limit below 1e-3, at least 200 bursts per point from 1 dB below the theoretical 1e-3 point to 1 dB above the limit, no record with status OK and more than 10% of its bits wrong, UW lock of BPSK at 6 dB at the right place (timestamp within a quarter symbol, payload the right way round) in 99% of bursts, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop

@@ -81,6 +81,13 @@ TESTS += model-capacity-close
 model-capacity-close: $(CAPACITY_CLOSE)
 	$(CAPACITY_CLOSE) $(CAPACITY_SEEDS) $(CAPACITY_SPREAD) $(CAPACITY_SEED) | tee $(CURVES_OUT)/model-capacity-close.txt
 
+# Starts spread over six frames: a carrier seen in C - 1 frames before its neighbours' preamble
+# lines hide it is lost without a record or a drop
+.PHONY: model-capacity-spread
+KNOWN_ISSUES += model-capacity-spread
+model-capacity-spread: $(CAPACITY_CLOSE)
+	$(CAPACITY_CLOSE) 200 6 top_capacity | tee $(CURVES_OUT)/model-capacity-spread.txt
+
 # Two bursts 300 Hz and 600 Hz apart starting in the same frame, against the outcomes stated in
 # the architecture note
 ADJACENT := $(CURVES_OUT)/cbd_adjacent
@@ -105,3 +112,27 @@ $(SCANNER_NOISE): dv/curves/cbd_scanner_noise.c $(CURVES_MODEL) $(CURVES_OUT)/cb
 .PHONY: scanner-noise
 scanner-noise: $(SCANNER_NOISE)
 	$(SCANNER_NOISE) 4000 20 | tee $(CURVES_OUT)/scanner-noise.txt
+
+# New carrier beside a tone that was on through learning, on the model
+SCANNER_NEIGHBOUR := $(CURVES_OUT)/cbd_scanner_neighbour
+
+$(SCANNER_NEIGHBOUR): dv/curves/cbd_scanner_neighbour.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
+
+.PHONY: scanner-neighbour
+TESTS += scanner-neighbour
+scanner-neighbour: $(SCANNER_NEIGHBOUR)
+	$(SCANNER_NEIGHBOUR) | tee $(CURVES_OUT)/scanner-neighbour.txt
+
+# A 2,400-baud burst whose lower preamble line falls in a 4,800-baud segment, on the model
+LINE_SEGMENT := $(CURVES_OUT)/cbd_line_segment
+
+$(LINE_SEGMENT): dv/curves/cbd_line_segment.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
+
+.PHONY: model-line-segment
+TESTS += model-line-segment
+model-line-segment: $(LINE_SEGMENT)
+	$(LINE_SEGMENT) | tee $(CURVES_OUT)/model-line-segment.txt
