@@ -45,6 +45,7 @@ module cbd_scanner_bins #(
   localparam int unsigned ScaledW = PowerW + FactorW;
   localparam int unsigned DiffW = PowerW + 1;
   localparam int unsigned DenW = PowerW + 2;
+  localparam int unsigned PoolW = PowerW + 3;  // five-bin sum with weights 1, 2, 2, 2, 1
   localparam int unsigned InterpFracW = 8;  // tone offset in 1/256 bin
   localparam int unsigned QuotientW = 9;
   localparam int unsigned HistoryDepth = 4 * Points;
@@ -234,7 +235,7 @@ module cbd_scanner_bins #(
 
   // STAGE 3: WINDOW OF FIVE BINS AND DECISION
 
-  entry_t                    saved_q                                     [Replays];
+  entry_t                    saved_q                                                    [Replays];
   entry_t                    incoming;
   entry_t                    moving;
   entry_t                    center;
@@ -248,6 +249,11 @@ module cbd_scanner_bins #(
   logic signed [  DiffW-1:0] floor_diff;
   logic signed [  DiffW-1:0] floor_step;
   logic signed [  DiffW-1:0] floor_step_q;
+  logic        [  PoolW-1:0] pooled;
+  logic        [ PowerW-1:0] pooled_q;  // five-bin sum of the next center, divided by 8
+  logic        [  DiffW-1:0] double_sum;
+  logic        [ PowerW-1:0] learn_target;
+  logic        [ PowerW-1:0] target_q;  // floor target of the center
   logic        [ PowerW-1:0] new_floor;
   logic signed [  DiffW-1:0] slope;
   logic        [   DenW-1:0] curvature;
@@ -285,10 +291,19 @@ module cbd_scanner_bins #(
                 window_q[3].alpha || window_q[4].alpha;
   assign new_hot = !near ? '0 : (&center.hot) ? center.hot : center.hot + 1'b1;
   assign frozen = near && (LearnW'(new_hot) <= cfg_i.freeze_max);
-  assign floor_diff = DiffW'(center.sum) - DiffW'(center.floor);
+  assign floor_diff = DiffW'(target_q) - DiffW'(center.floor);
   assign floor_step = floor_diff >>> cfg_i.floor_shift;
-  assign new_floor = !floor_valid ? center.sum :
+  assign new_floor = !floor_valid ? target_q :
                      frozen ? center.floor : PowerW'(DiffW'(center.floor) + floor_step_q);
+
+  // Floor target of the entry that becomes the center at the next shift. While learning it is
+  // the five-bin sum, held to at most twice the bin's own sum, so that a strong tone does not
+  // raise the floors of its neighbours.
+  assign pooled = PoolW'(incoming.sum) + (PoolW'(window_q[0].sum) << 1) +
+                  (PoolW'(window_q[1].sum) << 1) + (PoolW'(window_q[2].sum) << 1) +
+                  PoolW'(window_q[3].sum);
+  assign double_sum = DiffW'(window_q[1].sum) << 1;
+  assign learn_target = (DiffW'(pooled_q) > double_sum) ? PowerW'(double_sum) : pooled_q;
   assign slope = DiffW'(window_q[1].sum) - DiffW'(window_q[3].sum);
   assign curvature = (DenW'(center.sum) << 2) - (DenW'(window_q[3].sum) << 1) -
                      (DenW'(window_q[1].sum) << 1);
@@ -318,9 +333,13 @@ module cbd_scanner_bins #(
         slope_magnitude_q <= PowerW'(slope[DiffW-1] ? -slope : slope);
         curvature_q       <= curvature;
       end
+      if (phase_q == 2'd2) begin
+        pooled_q <= PowerW'(pooled >> 3);
+      end
       // The lower of the two entries that will be 0 and 1 after the shift is taken along with
       // it, so that the compare is not in front of the multiplier in phase 0.
       if (phase_q == 2'd3 && advance) begin
+        target_q    <= learned ? window_q[1].sum : learn_target;
         lower_q     <= (incoming.sum < window_q[0].sum) ? incoming.sum : window_q[0].sum;
         window_q[0] <= incoming;
         window_q[1] <= window_q[0];

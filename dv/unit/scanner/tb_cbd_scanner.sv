@@ -394,7 +394,7 @@ module tb_cbd_scanner;
       end
     end
 
-    // Hot count and floor update, towards the five-bin sum until the peak tests start
+    // Hot count and floor update, towards the five-bin sum held to 2 S until the peak tests start
     for (int k = 0; k < Points; k++) begin
       int hot;
       longint target;
@@ -404,6 +404,7 @@ module tb_cbd_scanner;
       if (model_learn < 4 || model_learn < c.learn_frames) begin
         target = (s[(k+254)%256] + 2 * s[(k+255)%256] + 2 * s[k] + 2 * s[(k+1)%256] +
                   s[(k+2)%256]) >>> 3;
+        if (target > 2 * s[k]) target = 2 * s[k];
       end
       if (model_learn == 3) begin
         model_floor[k] = target;
