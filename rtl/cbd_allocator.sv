@@ -61,8 +61,13 @@ module cbd_allocator #(
   localparam int unsigned AgeW = 5;
   localparam int unsigned StepW = 6;
   localparam logic [AgeW-1:0] AgeMax = '1;
-  localparam logic [AgeW-1:0] ConfirmFrames4800 = 5'd10;
-  localparam logic [AgeW-1:0] ConfirmFrames2400 = 5'd16;
+  localparam int unsigned SeenW = 5;
+  localparam logic [SeenW-1:0] SeenMax = '1;
+  localparam logic [SeenW-1:0] ConfirmSightings4800 = 5'd10;
+  localparam logic [SeenW-1:0] ConfirmSightingsNear2400 = 5'd14;  // may be a 2,400-baud line
+  localparam logic [SeenW-1:0] ConfirmSightings2400 = 5'd16;
+  localparam logic [AgeW-1:0] ConfirmWindow = 5'd24;
+  localparam int unsigned LineReach = 1024;  // 1,200 Hz, half the 2,400-baud symbol rate
   localparam int unsigned LastMax = 2;
   localparam int unsigned EstimateOffset = 384;  // three frames
   localparam int unsigned BacklogLimit = 7424;
@@ -80,10 +85,12 @@ module cbd_allocator #(
   typedef struct packed {
     entry_state_e            state;
     logic signed [ToneW-1:0] tone;
-    logic [PowerW-1:0]       power;  // S of the strongest sighting while pending
-    logic [LastW-1:0]        last;   // frames since the last sighting
-    logic [AgeW-1:0]         age;    // frames since the first sighting, saturating
-    logic [GuardW-1:0]       guard;  // guard setting of the first sighting
+    logic [PowerW-1:0]       power;      // S of the strongest sighting while pending
+    logic [LastW-1:0]        last;       // frames since the last sighting
+    logic [AgeW-1:0]         age;        // frames since the first sighting, saturating
+    logic [SeenW-1:0]        seen;       // frames with a sighting while pending, saturating
+    logic                    near_slow;  // an enabled 2,400-baud segment lies within line reach
+    logic [GuardW-1:0]       guard;      // guard setting of the first sighting
     cbd_pkg::rate_e          rate;
     logic [CtxW-1:0]         ctx;
   } entry_t;
@@ -145,6 +152,7 @@ module cbd_allocator #(
 
   logic                          band_hit_q;
   logic        [   SegmentW-1:0] band_index_q;
+  logic                          near_slow_q;
   logic                          match_hit_q;
   logic        [ NumEntries-1:0] match_first_q;  // one-hot
   logic                          free_hit_q;
@@ -166,6 +174,26 @@ module cbd_allocator #(
   logic [   SegmentW-1:0] band_index;
 
   assign band_hits = segment_hits(peak_tone_q, segments_q);
+
+  // A 2,400-baud preamble line lies up to 1,200 Hz outside its segment, so a new 4,800-baud entry
+  // this close to an enabled 2,400-baud segment needs more sightings than such a line can give.
+  localparam int unsigned ReachW = ToneW + 2;
+
+  logic [NumSegments-1:0] slow_hits;
+  logic                   near_slow;
+
+  always_comb begin
+    for (int s = 0; s < NumSegments; s++) begin
+      logic signed [ReachW-1:0] reach;
+      logic signed [ReachW-1:0] tone;
+      reach = ReachW'(LineReach) + ReachW'(radius_q);
+      tone = ReachW'(peak_tone_q);
+      slow_hits[s] = segments_q[s].enable && (segments_q[s].rate == cbd_pkg::Rate2400) &&
+          (tone >= ReachW'(segments_q[s].low) - reach) && (tone <= ReachW'(segments_q[s].high) + reach);
+    end
+  end
+
+  assign near_slow = |slow_hits;
 
   always_comb begin
     band_hit   = 1'b0;
@@ -220,12 +248,13 @@ module cbd_allocator #(
   entry_state_e                           matched_state;
   logic signed    [            ToneW-1:0] matched_tone;
   logic           [             AgeW-1:0] matched_age;
+  logic           [            SeenW-1:0] seen;
   logic           [           GuardW-1:0] matched_guard;
   logic           [           PowerW-1:0] matched_power;
   logic                                   stronger;
   logic signed    [            ToneW-1:0] confirm_tone;
   cbd_pkg::rate_e                         matched_rate;
-  logic           [             AgeW-1:0] confirm_frames;
+  logic           [            SeenW-1:0] confirm_sightings;
   logic                                   confirm;
   logic           [      NumSegments-1:0] confirm_hits;
   logic                                   confirm_band_hit;
@@ -254,9 +283,13 @@ module cbd_allocator #(
   // A stronger sighting while pending moves the tone before the confirmation looks at it
   assign stronger = (matched_state == EntryPending) && (peak_power_q > matched_power);
   assign confirm_tone = stronger ? peak_tone_q : matched_tone;
-  assign confirm_frames = (matched_rate == cbd_pkg::Rate4800) ? ConfirmFrames4800 :
-      ConfirmFrames2400;
-  assign confirm = match_hit_q && (matched_state == EntryPending) && (matched_age >= confirm_frames);
+  // One sighting a frame: an entry that already took a peak in this frame has a last of zero
+  assign seen = ((matched.last != '0) && (matched.seen != SeenMax)) ? matched.seen + 1'b1 :
+      matched.seen;
+  assign confirm_sightings = (matched_rate == cbd_pkg::Rate2400) ? ConfirmSightings2400 :
+      matched.near_slow ? ConfirmSightingsNear2400 : ConfirmSightings4800;
+  assign confirm = match_hit_q && (matched_state == EntryPending) &&
+      (seen >= confirm_sightings) && (matched_age < ConfirmWindow);
   assign confirm_hits = segment_hits(confirm_tone, segments_q);
 
   always_comb begin
@@ -402,6 +435,9 @@ module cbd_allocator #(
   always_comb begin
     updated      = matched;
     updated.last = '0;
+    if (matched_state == EntryPending) begin
+      updated.seen = seen;
+    end
     if (stronger) begin
       updated.tone  = peak_tone_q;
       updated.power = peak_power_q;
@@ -419,12 +455,14 @@ module cbd_allocator #(
   end
 
   always_comb begin
-    fresh       = '0;
-    fresh.state = alloc_enable_q ? EntryPending : EntryIgnored;
-    fresh.tone  = peak_tone_q;
-    fresh.power = peak_power_q;
-    fresh.guard = guard_q;
-    fresh.rate  = segments_q[band_index_q].rate;
+    fresh           = '0;
+    fresh.state     = alloc_enable_q ? EntryPending : EntryIgnored;
+    fresh.tone      = peak_tone_q;
+    fresh.power     = peak_power_q;
+    fresh.guard     = guard_q;
+    fresh.rate      = segments_q[band_index_q].rate;
+    fresh.seen      = SeenW'(1);
+    fresh.near_slow = near_slow_q;
   end
 
   // NEXT STATE
@@ -552,6 +590,7 @@ module cbd_allocator #(
     if (!rst_ni) begin
       band_hit_q    <= 1'b0;
       band_index_q  <= '0;
+      near_slow_q   <= 1'b0;
       match_hit_q   <= 1'b0;
       match_first_q <= '0;
       free_hit_q    <= 1'b0;
@@ -559,6 +598,7 @@ module cbd_allocator #(
     end else if (state_q == StLookup) begin
       band_hit_q    <= band_hit;
       band_index_q  <= band_index;
+      near_slow_q   <= near_slow;
       match_hit_q   <= match_hit;
       match_first_q <= match_first;
       free_hit_q    <= free_hit;

@@ -13,7 +13,9 @@ module tb_cbd_allocator;
   localparam int unsigned NumSegments = cbd_pkg::DefaultCfg.num_segments;
   localparam int unsigned ExpiredW = $clog2(NumEntries + 1);
   localparam int ConfirmSightings4800 = 10;  // C
+  localparam int ConfirmSightingsNear2400 = 14;  // 4,800 baud within line reach of a 2,400-baud segment
   localparam int ConfirmSightings2400 = 16;
+  localparam int LineReach = 1024;  // 1,200 Hz
   localparam int ConfirmWindow = 24;  // frames from the first sighting
   localparam int SightingMax = 31;
 
@@ -79,6 +81,7 @@ module tb_cbd_allocator;
     int        tone         [ NumEntries];
     longint    power        [ NumEntries];
     int        sightings    [ NumEntries];
+    bit        near_slow    [ NumEntries];
     longint    first        [ NumEntries];
     longint    last         [ NumEntries];
     longint    estimate     [ NumEntries];
@@ -163,14 +166,18 @@ module tb_cbd_allocator;
       if (hit >= 0) begin
         int needed;
         counts.merges++;
+        // One sighting a frame, however many peaks merge
+        if (state[hit] == Pending && last[hit] != frame && sightings[hit] < SightingMax) begin
+          sightings[hit]++;
+        end
         last[hit] = frame;
         if (state[hit] == Pending && power_value > power[hit]) begin
           tone[hit]  = tone_value;
           power[hit] = power_value;
         end
         if (state[hit] != Pending) return;
-        if (sightings[hit] < SightingMax) sightings[hit]++;
-        needed = (rate[hit] == 1) ? ConfirmSightings4800 : ConfirmSightings2400;
+        needed = (rate[hit] == 0) ? ConfirmSightings2400 :
+            near_slow[hit] ? ConfirmSightingsNear2400 : ConfirmSightings4800;
         if (sightings[hit] >= needed && frame - first[hit] < ConfirmWindow) begin
           int band_now;
           band_now = lookup(tone[hit]);
@@ -214,6 +221,14 @@ module tb_cbd_allocator;
           tone[e] = tone_value;
           power[e] = power_value;
           sightings[e] = 1;
+          near_slow[e] = 1'b0;
+          for (int s = 0; s < NumSegments; s++) begin
+            if (now.segment[s].enable && now.segment[s].rate == 0 &&
+                tone_value >= now.segment[s].low - LineReach - now.radius &&
+                tone_value <= now.segment[s].high + LineReach + now.radius) begin
+              near_slow[e] = 1'b1;
+            end
+          end
           first[e] = frame;
           last[e] = frame;
           estimate[e] = 128 * (frame - 3) - now.guard;
@@ -768,6 +783,51 @@ module tb_cbd_allocator;
     end
   endtask
 
+  // Two peaks of one frame merge into one entry and count as one sighting
+  task automatic test_two_peaks_a_frame();
+    start_test("two_peaks_a_frame");
+    add_peak(10, tone_of_bin(21));
+    for (int f = 11; f <= 25; f++) begin
+      add_peak(f, tone_of_bin(20));
+      add_peak(f, tone_of_bin(22));
+    end
+    finish_test(35);
+    expect_equal("detections", seen.detections, 1);
+    expect_equal("merges", seen.merges, 2 * 15);
+    if (taken.size() == 1) begin
+      expect_equal("tone", taken[0].tone, tone_of_bin(21));
+      expect_equal("frame", taken[0].frame, 10 + ConfirmSightings4800 - 1);
+    end
+  endtask
+
+  // A 4,800-baud entry within 1,200 Hz and the radius of an enabled 2,400-baud segment needs more
+  // sightings than a 2,400-baud preamble line can give
+  task automatic test_near_slow_segment();
+    int reach;
+    start_test("near_slow_segment");
+    written.segment[0] = '{enable: 1'b1, low: -30000, high: -1, mode: 0, rate: 1, payload: 500};
+    written.segment[1] = '{enable: 1'b1, low: 0, high: 30000, mode: 0, rate: 0, payload: 500};
+    reach = LineReach + written.radius;
+    add_carrier(-reach, 10, 10 + ConfirmSightingsNear2400 - 2);
+    add_carrier(-reach - 1, 40, 40 + ConfirmSightings4800 - 1);
+    add_carrier(-reach, 60, 60 + ConfirmSightingsNear2400 - 1);
+    // A disabled 2,400-baud segment does not count
+    add_carrier(-20000, 90, 90 + ConfirmSightings4800 - 1);
+    wait_frame(80);
+    written.segment[2] = '{enable: 1'b0, low: -19000, high: -18000, mode: 0, rate: 0, payload: 500};
+    finish_test(110);
+    expect_equal("detections", seen.detections, 3);
+    expect_equal("expired", seen.expired, 1);
+    foreach (taken[i]) begin
+      case (taken[i].tone)
+        -reach - 1: expect_equal("frame, out of reach", taken[i].frame, 40 + ConfirmSightings4800 - 1);
+        -reach: expect_equal("frame, in reach", taken[i].frame, 60 + ConfirmSightingsNear2400 - 1);
+        -20000: expect_equal("frame, disabled segment", taken[i].frame, 90 + ConfirmSightings4800 - 1);
+        default: fail($sformatf("tone %0d confirmed", taken[i].tone));
+      endcase
+    end
+  endtask
+
   // Allocation enable set while a tone is seen leaves that tone unallocated
   task automatic test_enable_mid_carrier();
     start_test("enable_mid_carrier");
@@ -846,7 +906,12 @@ module tb_cbd_allocator;
           expect_equal("segment", taken[i].segment, 0);
           expect_equal("frame", taken[i].frame, 10 + ConfirmSightings2400 - 1);
         end
-        0, 3000: begin
+        0: begin
+          // within 1,200 Hz and the radius of the 2,400-baud segment 0
+          expect_equal("segment", taken[i].segment, 1);
+          expect_equal("frame", taken[i].frame, 10 + ConfirmSightingsNear2400 - 1);
+        end
+        3000: begin
           expect_equal("segment", taken[i].segment, 1);
           expect_equal("frame", taken[i].frame, 10 + ConfirmSightings4800 - 1);
         end
@@ -1239,6 +1304,8 @@ module tb_cbd_allocator;
     test_drop_thirty_third();
     test_preamble_lines();
     test_confirm_window();
+    test_two_peaks_a_frame();
+    test_near_slow_segment();
     test_enable_mid_carrier();
     test_out_of_band();
     test_merge_rule();
