@@ -117,9 +117,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-scanner-*``, ``test-divider``
      - tones on and between bins, learning, silence, floor freeze, late frames, several tones, divider against integer division
      - late frame at the tick edge
-   * - ``test-scanner-noise`` (known issue)
-     - noise only gives no peak after learning
-     - see the known issues
+   * - ``test-scanner-noise``
+     - noise only gives no peak in the 18 frames after learning, on the seed of the run
+     - about one seed in 30 gives a peak (``make scanner-noise``)
    * - ``test-scanner-model``
      - FFT output, power, moving sums, floor, hot count, tests and tones bin by bin against the model
      - single tones, band edge, noise, adjacent-bin tones, 32 carriers, modulated 4,800-baud burst, steady CW, settings changed at ticks

@@ -1,16 +1,12 @@
-SCANNER_TESTS := tone-centre tone-between learning silence freeze late late-edge tones
+SCANNER_TESTS := tone-centre tone-between learning silence freeze late late-edge tones noise
 SCANNER_TARGETS := $(addprefix test-scanner-,$(SCANNER_TESTS))
 SCANNER_LIST = dv/unit/scanner/scanner.f
 DIVIDER_LIST = dv/unit/scanner/divider.f
 
 TESTS += $(SCANNER_TARGETS) test-divider
 
-# Noise alone still gives occasional peaks under the peak tests as specified, one to three in
-# 18 frames after learning on most seeds, so the check for none fails
-KNOWN_ISSUES += test-scanner-noise
-
-.PHONY: $(SCANNER_TARGETS) test-scanner-noise test-divider
-$(SCANNER_TARGETS) test-scanner-noise: test-scanner-%:
+.PHONY: $(SCANNER_TARGETS) test-divider
+$(SCANNER_TARGETS): test-scanner-%:
 	@mkdir -p $(BUILD)/scanner
 	$(SIM_RUN) -f $(SCANNER_LIST) --top tb_cbd_scanner +test=$* | tee $(BUILD)/scanner/$*.log
 
