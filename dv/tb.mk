@@ -12,12 +12,9 @@ TB_SIM_ARGS = -f $(RTL_LIST) $(TB_INCLUDES) $(TB_SOURCES) $(TB_C) --top $(TB_TOP
 
 # Tests in make test, and known issues
 TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burst noise \
-	backpressure oqpsk-timing drop nominal capacity
+	backpressure oqpsk-timing drop nominal capacity capacity-close
 
-# The run with starts spread over three frames loses one of its 32 bursts: its neighbours'
-# preamble lines hide its carrier before the tenth frame after its first sighting, so it is never
-# confirmed. Block and model agree.
-TB_KNOWN_ISSUES := capacity-close
+TB_KNOWN_ISSUES :=
 
 # A test is named by its target; its seed name is the target with underscores
 define tb_test_rule
