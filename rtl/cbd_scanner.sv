@@ -213,6 +213,13 @@ module cbd_scanner #(
   assign mul_b = (engine_q == EngineBins) ? bins_mul_b : fft_mul_b;
   assign mul_p = ProductW'(mul_a) * ProductW'(mul_b);
 
+  // The bin pass takes each product a cycle late, which keeps its power sum off the multiplier
+  logic signed [ProductW-1:0] bins_product_q;
+
+  always_ff @(posedge clk_engine) begin
+    bins_product_q <= mul_p;
+  end
+
   // FRONT HALF: READ, WINDOW, FFT
 
   cbd_scanner_fft #(
@@ -262,7 +269,7 @@ module cbd_scanner #(
       .ram_rdata_i (ram_rdata),
       .mul_a_o     (bins_mul_a),
       .mul_b_o     (bins_mul_b),
-      .mul_p_i     (mul_p),
+      .mul_p_i     (bins_product_q),
       .push_valid_o(push_valid),
       .push_ready_i(push_ready),
       .push_o      (push)

@@ -161,8 +161,11 @@ module cbd_scanner_bins #(
   assign record_en = (phase_q == 2'd0 && read_active) || (phase_q == 2'd2 && decide_active);
   assign record_we = phase_q == 2'd2;
   assign record_addr = (phase_q == 2'd2) ? window_q[2].bin : read_bin;
-  assign ram_en_o = (phase_q == 2'd0) && read_active;
-  assign ram_addr_o = read_bin;
+  // The FFT RAM is read in phase 3 for the next slot, and for slot 0 in the marker state, so
+  // that the squares can start in phase 1 on the product register of the scanner
+  assign ram_en_o = (state_q == BinsMark) ||
+                    ((state_q == BinsSlots) && (phase_q == 2'd3) && (slot_q < SlotW'(ReadSlots - 1)));
+  assign ram_addr_o = (state_q == BinsMark) ? BinW'(Points - 2) : read_bin + 1'b1;
 
   // STAGE 1: READ AND SQUARE
 
@@ -174,14 +177,16 @@ module cbd_scanner_bins #(
   record_t                     hand_record_q;
   logic        [BinPowerW-1:0] hand_oldest_q;
 
-  assign mul_a_o = (phase_q == 2'd3) ? OperandW'(read_xi_q) : OperandW'(read_xr_q);
+  assign mul_a_o = (phase_q == 2'd1) ? OperandW'(read_xr_q) : OperandW'(read_xi_q);
   assign mul_b_o = mul_a_o;
 
   always_ff @(posedge clk_i) begin
     if (state_q == BinsSlots) begin
+      if (phase_q == 2'd0) begin
+        read_xr_q <= ram_rdata_i[ValueW-1:0];
+        read_xi_q <= ram_rdata_i[2*ValueW-1:ValueW];
+      end
       if (phase_q == 2'd1) begin
-        read_xr_q     <= ram_rdata_i[ValueW-1:0];
-        read_xi_q     <= ram_rdata_i[2*ValueW-1:ValueW];
         read_record_q <= record_rdata;
         read_oldest_q <= history_rdata;
       end
