@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 6
 cover: mode cover
-cover: depth 42
+cover: depth 60
 
 [engines]
 prove: smtbmc yices
