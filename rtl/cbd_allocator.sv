@@ -348,9 +348,10 @@ module cbd_allocator #(
   // FRAME MARKER
 
   // The marker carries 32 bits of frame index. The upper bits come from the write count, which
-  // is at least two frames ahead of any marker the scanner sends.
+  // is at least two frames ahead of any marker the scanner sends, less one when the low bits of
+  // the count have wrapped past the marker's.
   logic        [FullFrameW-1:0] count_frame;
-  logic        [    FrameW-1:0] marker_lag;
+  logic                         marker_wrapped;
   logic        [FullFrameW-1:0] marker_frame;
   logic        [    FrameW-1:0] frame_step;
   logic        [     StepW-1:0] step;
@@ -359,8 +360,10 @@ module cbd_allocator #(
   logic                         release_due;
 
   assign count_frame = write_count_i[CountW-1:FrameShift];
-  assign marker_lag = count_frame[FrameW-1:0] - peak_frame_q;
-  assign marker_frame = count_frame - FullFrameW'(marker_lag);
+  assign marker_wrapped = count_frame[FrameW-1:0] < peak_frame_q;
+  assign marker_frame = {
+    count_frame[FullFrameW-1:FrameW] - (FullFrameW - FrameW)'(marker_wrapped), peak_frame_q
+  };
   assign frame_step = peak_frame_q - frame_q;
   assign step = (frame_step > FrameW'(AgeMax)) ? StepW'(AgeMax) : StepW'(frame_step);
 

@@ -70,6 +70,18 @@ module cbd_scanner #(
   logic                    disabled;
   logic                    engine_done;
 
+  // The count a cycle before a tick lies in the same 128-sample step, since the tick is the last
+  // sample of that step, so the frame of the tick is taken from a flop
+  logic [FrameNumberW-1:0] count_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_frame_q <= '0;
+    end else begin
+      count_frame_q <= count_i[CountW-1:FrameStepW] - 1'b1;
+    end
+  end
+
   assign start    = pending_q && enable_i && !busy_q;
   assign late     = tick_i && pending_q && !start;
   assign disabled = pending_q && !enable_i && !tick_i;
@@ -98,7 +110,7 @@ module cbd_scanner #(
       end
       if (tick_i) begin
         pending_q       <= 1'b1;
-        pending_frame_q <= count_i[CountW-1:FrameStepW] - 1'b1;
+        pending_frame_q <= count_frame_q;
         if (late) begin
           learn_q <= '0;
         end
@@ -351,6 +363,11 @@ module cbd_scanner #(
   engine_clocked_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_q != EngineIdle |-> engine_enable)
   else $error("cbd_scanner: engine busy with its clock gated");
+
+  tick_frame_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tick_i |-> count_frame_q == count_i[CountW-1:FrameStepW] - 1'b1)
+  else $error("cbd_scanner: tick in another 128-sample step than the cycle before");
 
   late_at_tick_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late |-> tick_i && !start)
