@@ -178,17 +178,17 @@ C comes from the segments at the first sighting. A 4,800-baud carrier whose firs
 
 We count sightings rather than wait for a sighting C frames after the first, because in a crowded band the neighbours' preamble lines can hide a 4,800-baud carrier in the last frames before its preamble. With 32 bursts starting within three frames, one carrier of the seed of ``test-top-capacity-close`` was seen in 10 frames in a row and then never again, so a rule on ``f - first`` lost it. The limit of 24 frames on ``f - first`` bounds the backlog at allocation (see the cycle budget).
 
-``make model-capacity-close`` runs 32 bursts at 4,800 baud, 900 Hz or more apart, through the whole model and counts the runs in which every burst gets exactly one record, with no drop. The variables ``CAPACITY_SEEDS``, ``CAPACITY_SPREAD`` and ``CAPACITY_SEED`` set the number of further seeds, the frames over which the starts are spread and the seed name. The rule on ``f - first`` was measured with the same program on the model before this change.
+``make model-capacity-close`` runs 32 bursts at 4,800 baud, 900 Hz or more apart, through the whole model and counts the runs in which every burst gets exactly one record, with no drop. The variables ``CAPACITY_SEEDS``, ``CAPACITY_SPREAD`` and ``CAPACITY_SEED`` set the number of further seeds, the frames over which the starts are spread and the seed name. ``make model-capacity-spread`` runs the same program with the starts over six frames on 201 seeds. The earlier rules were measured with the same program on the model before each change.
 
-=====================================================  =================  ==============
-Starts spread over, seeds                              rule on f - first  sighting count
-=====================================================  =================  ==============
-3 frames, ``top_capacity_close`` and 20 more            20 of 21          21 of 21
-3 frames, ``top_capacity_close`` and 200 more           199 of 201        201 of 201
-6 frames, ``top_capacity`` and 200 more                 134 of 201        192 of 201
-=====================================================  =================  ==============
+=================================================  =================  =================  ==================
+Starts spread over, seeds                          rule on f - first  n counted by peak  n counted by frame
+=================================================  =================  =================  ==================
+3 frames, ``top_capacity_close`` and 20 more       20 of 21           21 of 21           21 of 21
+3 frames, ``top_capacity_close`` and 200 more      199 of 201         201 of 201         201 of 201
+6 frames, ``top_capacity`` and 200 more            134 of 201         192 of 201         192 of 201
+=================================================  =================  =================  ==================
 
-In a failing run with starts over six frames that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers.
+With starts over six frames the capacity target is missed in 9 of 201 runs, and ``model-capacity-spread`` is a known issue. In a failing run that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers.
 
 Bursts in adjacent bins
 ~~~~~~~~~~~~~~~~~~~~~~~
