@@ -70,15 +70,27 @@ module cbd_scanner #(
   logic                    disabled;
   logic                    engine_done;
 
-  // The count a cycle before a tick lies in the same 128-sample step, since the tick is the last
-  // sample of that step, so the frame of the tick is taken from a flop
-  logic [FrameNumberW-1:0] count_frame_q;
+  // The count two cycles before a tick lies in the same 128-sample step, since the tick is the
+  // last sample of that step, so the frame of the tick is subtracted over two cycles beforehand,
+  // low half and then high half with its borrow.
+  localparam int unsigned FrameLowW = FrameNumberW / 2;
+
+  logic [             FrameLowW:0] frame_low_q;  // with the borrow on top
+  logic [FrameNumberW-1:FrameLowW] frame_high_q;
+  logic [        FrameNumberW-1:0] count_frame_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      frame_low_q   <= '0;
+      frame_high_q  <= '0;
       count_frame_q <= '0;
     end else begin
-      count_frame_q <= count_i[CountW-1:FrameStepW] - 1'b1;
+      frame_low_q <= {1'b0, count_i[FrameStepW+:FrameLowW]} - 1'b1;
+      frame_high_q <= count_i[CountW-1:FrameStepW+FrameLowW];
+      count_frame_q <= {
+        frame_high_q - (FrameNumberW - FrameLowW)'(frame_low_q[FrameLowW]),
+        frame_low_q[FrameLowW-1:0]
+      };
     end
   end
 
@@ -367,7 +379,7 @@ module cbd_scanner #(
   tick_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tick_i |-> count_frame_q == count_i[CountW-1:FrameStepW] - 1'b1)
-  else $error("cbd_scanner: tick in another 128-sample step than the cycle before");
+  else $error("cbd_scanner: tick in another 128-sample step than two cycles before");
 
   late_at_tick_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late |-> tick_i && !start)
