@@ -61,8 +61,13 @@ module cbd_allocator #(
   localparam int unsigned AgeW = 5;
   localparam int unsigned StepW = 6;
   localparam logic [AgeW-1:0] AgeMax = '1;
-  localparam logic [AgeW-1:0] ConfirmFrames4800 = 5'd10;
-  localparam logic [AgeW-1:0] ConfirmFrames2400 = 5'd16;
+  localparam int unsigned SeenW = 5;
+  localparam logic [SeenW-1:0] SeenMax = '1;
+  localparam logic [SeenW-1:0] ConfirmSightings4800 = 5'd10;
+  localparam logic [SeenW-1:0] ConfirmSightingsNear2400 = 5'd14;  // may be a 2,400-baud line
+  localparam logic [SeenW-1:0] ConfirmSightings2400 = 5'd16;
+  localparam logic [AgeW-1:0] ConfirmWindow = 5'd24;
+  localparam int unsigned LineReach = 1024;  // 1,200 Hz, half the 2,400-baud symbol rate
   localparam int unsigned LastMax = 2;
   localparam int unsigned EstimateOffset = 384;  // three frames
   localparam int unsigned BacklogLimit = 7424;
@@ -80,10 +85,12 @@ module cbd_allocator #(
   typedef struct packed {
     entry_state_e            state;
     logic signed [ToneW-1:0] tone;
-    logic [PowerW-1:0]       power;  // S of the strongest sighting while pending
-    logic [LastW-1:0]        last;   // frames since the last sighting
-    logic [AgeW-1:0]         age;    // frames since the first sighting, saturating
-    logic [GuardW-1:0]       guard;  // guard setting of the first sighting
+    logic [PowerW-1:0]       power;      // S of the strongest sighting while pending
+    logic [LastW-1:0]        last;       // frames since the last sighting
+    logic [AgeW-1:0]         age;        // frames since the first sighting, saturating
+    logic [SeenW-1:0]        seen;       // frames with a sighting while pending, saturating
+    logic                    near_slow;  // an enabled 2,400-baud segment lies within line reach
+    logic [GuardW-1:0]       guard;      // guard setting of the first sighting
     cbd_pkg::rate_e          rate;
     logic [CtxW-1:0]         ctx;
   } entry_t;
@@ -145,6 +152,7 @@ module cbd_allocator #(
 
   logic                          band_hit_q;
   logic        [   SegmentW-1:0] band_index_q;
+  logic                          near_slow_q;
   logic                          match_hit_q;
   logic        [ NumEntries-1:0] match_first_q;  // one-hot
   logic                          free_hit_q;
@@ -166,6 +174,26 @@ module cbd_allocator #(
   logic [   SegmentW-1:0] band_index;
 
   assign band_hits = segment_hits(peak_tone_q, segments_q);
+
+  // A 2,400-baud preamble line lies up to 1,200 Hz outside its segment, so a new 4,800-baud entry
+  // this close to an enabled 2,400-baud segment needs more sightings than such a line can give.
+  localparam int unsigned ReachW = ToneW + 2;
+
+  logic [NumSegments-1:0] slow_hits;
+  logic                   near_slow;
+
+  always_comb begin
+    for (int s = 0; s < NumSegments; s++) begin
+      logic signed [ReachW-1:0] reach;
+      logic signed [ReachW-1:0] tone;
+      reach = ReachW'(LineReach) + ReachW'(radius_q);
+      tone = ReachW'(peak_tone_q);
+      slow_hits[s] = segments_q[s].enable && (segments_q[s].rate == cbd_pkg::Rate2400) &&
+          (tone >= ReachW'(segments_q[s].low) - reach) && (tone <= ReachW'(segments_q[s].high) + reach);
+    end
+  end
+
+  assign near_slow = |slow_hits;
 
   always_comb begin
     band_hit   = 1'b0;
@@ -220,12 +248,13 @@ module cbd_allocator #(
   entry_state_e                           matched_state;
   logic signed    [            ToneW-1:0] matched_tone;
   logic           [             AgeW-1:0] matched_age;
+  logic           [            SeenW-1:0] seen;
   logic           [           GuardW-1:0] matched_guard;
   logic           [           PowerW-1:0] matched_power;
   logic                                   stronger;
   logic signed    [            ToneW-1:0] confirm_tone;
   cbd_pkg::rate_e                         matched_rate;
-  logic           [             AgeW-1:0] confirm_frames;
+  logic           [            SeenW-1:0] confirm_sightings;
   logic                                   confirm;
   logic           [      NumSegments-1:0] confirm_hits;
   logic                                   confirm_band_hit;
@@ -254,9 +283,13 @@ module cbd_allocator #(
   // A stronger sighting while pending moves the tone before the confirmation looks at it
   assign stronger = (matched_state == EntryPending) && (peak_power_q > matched_power);
   assign confirm_tone = stronger ? peak_tone_q : matched_tone;
-  assign confirm_frames = (matched_rate == cbd_pkg::Rate4800) ? ConfirmFrames4800 :
-      ConfirmFrames2400;
-  assign confirm = match_hit_q && (matched_state == EntryPending) && (matched_age >= confirm_frames);
+  // One sighting a frame: an entry that already took a peak in this frame has a last of zero
+  assign seen = ((matched.last != '0) && (matched.seen != SeenMax)) ? matched.seen + 1'b1 :
+      matched.seen;
+  assign confirm_sightings = (matched_rate == cbd_pkg::Rate2400) ? ConfirmSightings2400 :
+      matched.near_slow ? ConfirmSightingsNear2400 : ConfirmSightings4800;
+  assign confirm = match_hit_q && (matched_state == EntryPending) &&
+      (seen >= confirm_sightings) && (matched_age < ConfirmWindow);
   assign confirm_hits = segment_hits(confirm_tone, segments_q);
 
   always_comb begin
@@ -315,9 +348,10 @@ module cbd_allocator #(
   // FRAME MARKER
 
   // The marker carries 32 bits of frame index. The upper bits come from the write count, which
-  // is at least two frames ahead of any marker the scanner sends.
+  // is at least two frames ahead of any marker the scanner sends, less one when the low bits of
+  // the count have wrapped past the marker's.
   logic        [FullFrameW-1:0] count_frame;
-  logic        [    FrameW-1:0] marker_lag;
+  logic                         marker_wrapped;
   logic        [FullFrameW-1:0] marker_frame;
   logic        [    FrameW-1:0] frame_step;
   logic        [     StepW-1:0] step;
@@ -326,8 +360,10 @@ module cbd_allocator #(
   logic                         release_due;
 
   assign count_frame = write_count_i[CountW-1:FrameShift];
-  assign marker_lag = count_frame[FrameW-1:0] - peak_frame_q;
-  assign marker_frame = count_frame - FullFrameW'(marker_lag);
+  assign marker_wrapped = count_frame[FrameW-1:0] < peak_frame_q;
+  assign marker_frame = {
+    count_frame[FullFrameW-1:FrameW] - (FullFrameW - FrameW)'(marker_wrapped), peak_frame_q
+  };
   assign frame_step = peak_frame_q - frame_q;
   assign step = (frame_step > FrameW'(AgeMax)) ? StepW'(AgeMax) : StepW'(frame_step);
 
@@ -402,6 +438,9 @@ module cbd_allocator #(
   always_comb begin
     updated      = matched;
     updated.last = '0;
+    if (matched_state == EntryPending) begin
+      updated.seen = seen;
+    end
     if (stronger) begin
       updated.tone  = peak_tone_q;
       updated.power = peak_power_q;
@@ -419,12 +458,14 @@ module cbd_allocator #(
   end
 
   always_comb begin
-    fresh       = '0;
-    fresh.state = alloc_enable_q ? EntryPending : EntryIgnored;
-    fresh.tone  = peak_tone_q;
-    fresh.power = peak_power_q;
-    fresh.guard = guard_q;
-    fresh.rate  = segments_q[band_index_q].rate;
+    fresh           = '0;
+    fresh.state     = alloc_enable_q ? EntryPending : EntryIgnored;
+    fresh.tone      = peak_tone_q;
+    fresh.power     = peak_power_q;
+    fresh.guard     = guard_q;
+    fresh.rate      = segments_q[band_index_q].rate;
+    fresh.seen      = SeenW'(1);
+    fresh.near_slow = near_slow_q;
   end
 
   // NEXT STATE
@@ -552,6 +593,7 @@ module cbd_allocator #(
     if (!rst_ni) begin
       band_hit_q    <= 1'b0;
       band_index_q  <= '0;
+      near_slow_q   <= 1'b0;
       match_hit_q   <= 1'b0;
       match_first_q <= '0;
       free_hit_q    <= 1'b0;
@@ -559,6 +601,7 @@ module cbd_allocator #(
     end else if (state_q == StLookup) begin
       band_hit_q    <= band_hit;
       band_index_q  <= band_index;
+      near_slow_q   <= near_slow;
       match_hit_q   <= match_hit;
       match_first_q <= match_first;
       free_hit_q    <= free_hit;
@@ -569,23 +612,59 @@ module cbd_allocator #(
   // Settings and frame figures of the marker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_enable_q  <= 1'b0;
-      radius_q        <= '0;
-      guard_q         <= '0;
-      segments_q      <= '0;
-      burst_cfg_q     <= '0;
-      frame_q         <= '0;
+      alloc_enable_q <= 1'b0;
+      radius_q       <= '0;
+      guard_q        <= '0;
+      segments_q     <= '0;
+      burst_cfg_q    <= '0;
+      frame_q        <= '0;
+    end else if (state_q == StAge) begin
+      alloc_enable_q <= alloc_enable_i;
+      radius_q       <= merge_radius_i;
+      guard_q        <= guard_i;
+      segments_q     <= segments_i;
+      burst_cfg_q    <= burst_cfg_i;
+      frame_q        <= peak_frame_q;
+    end
+  end
+
+  // The start figures 128 (f - 3) and 128 (f - 58) are subtracted in frames, the low half in
+  // the aging and the high half with its borrow a cycle later. The first peak of the frame
+  // reads them two cycles after the aging at the earliest.
+  localparam int unsigned LowW = FullFrameW / 2;
+  localparam int unsigned HighW = CountW + 1 - FrameShift - LowW;
+  localparam int unsigned EstimateFrames = EstimateOffset >> FrameShift;
+  localparam int unsigned BacklogFrames = BacklogLimit >> FrameShift;
+
+  logic                     aged_q;
+  logic [           LowW:0] estimate_low_q;  // with the borrow on top
+  logic [           LowW:0] floor_low_q;
+  logic [FullFrameW-1:LowW] frame_high_q;
+  logic [        HighW-1:0] estimate_high;
+  logic [        HighW-1:0] floor_high;
+
+  assign estimate_high = HighW'(frame_high_q) - HighW'(estimate_low_q[LowW]);
+  assign floor_high    = HighW'(frame_high_q) - HighW'(floor_low_q[LowW]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_q          <= 1'b0;
+      estimate_low_q  <= '0;
+      floor_low_q     <= '0;
+      frame_high_q    <= '0;
       estimate_base_q <= '0;
       start_floor_q   <= '0;
-    end else if (state_q == StAge) begin
-      alloc_enable_q  <= alloc_enable_i;
-      radius_q        <= merge_radius_i;
-      guard_q         <= guard_i;
-      segments_q      <= segments_i;
-      burst_cfg_q     <= burst_cfg_i;
-      frame_q         <= peak_frame_q;
-      estimate_base_q <= (CountW + 1)'({marker_frame_q, 7'd0}) - (CountW + 1)'(EstimateOffset);
-      start_floor_q   <= (CountW + 1)'({marker_frame_q, 7'd0}) - (CountW + 1)'(BacklogLimit);
+    end else begin
+      aged_q <= (state_q == StAge);
+      if (state_q == StAge) begin
+        estimate_low_q <= {1'b0, marker_frame_q[LowW-1:0]} - (LowW + 1)'(EstimateFrames);
+        floor_low_q    <= {1'b0, marker_frame_q[LowW-1:0]} - (LowW + 1)'(BacklogFrames);
+        frame_high_q   <= marker_frame_q[FullFrameW-1:LowW];
+      end
+      if (aged_q) begin
+        estimate_base_q <= {estimate_high, estimate_low_q[LowW-1:0], FrameShift'(0)};
+        start_floor_q   <= {floor_high, floor_low_q[LowW-1:0], FrameShift'(0)};
+      end
     end
   end
 
@@ -744,6 +823,10 @@ module cbd_allocator #(
       detect_count_q + 32'(events_q.detection) ==
       release_count_total_q + drop_count_q + 32'(events_q.drop) + busy_total)
   else $error("cbd_allocator: detections differ from records + drops + busy");
+
+  start_figures_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aged_q |-> state_q != StApply)
+  else $error("cbd_allocator: peak applied before the start figures of its frame were formed");
 
   peak_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -70,6 +70,30 @@ module cbd_scanner #(
   logic                    disabled;
   logic                    engine_done;
 
+  // The count two cycles before a tick lies in the same 128-sample step, since the tick is the
+  // last sample of that step, so the frame of the tick is subtracted over two cycles beforehand,
+  // low half and then high half with its borrow.
+  localparam int unsigned FrameLowW = FrameNumberW / 2;
+
+  logic [             FrameLowW:0] frame_low_q;  // with the borrow on top
+  logic [FrameNumberW-1:FrameLowW] frame_high_q;
+  logic [        FrameNumberW-1:0] count_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_low_q   <= '0;
+      frame_high_q  <= '0;
+      count_frame_q <= '0;
+    end else begin
+      frame_low_q <= {1'b0, count_i[FrameStepW+:FrameLowW]} - 1'b1;
+      frame_high_q <= count_i[CountW-1:FrameStepW+FrameLowW];
+      count_frame_q <= {
+        frame_high_q - (FrameNumberW - FrameLowW)'(frame_low_q[FrameLowW]),
+        frame_low_q[FrameLowW-1:0]
+      };
+    end
+  end
+
   assign start    = pending_q && enable_i && !busy_q;
   assign late     = tick_i && pending_q && !start;
   assign disabled = pending_q && !enable_i && !tick_i;
@@ -98,7 +122,7 @@ module cbd_scanner #(
       end
       if (tick_i) begin
         pending_q       <= 1'b1;
-        pending_frame_q <= count_i[CountW-1:FrameStepW] - 1'b1;
+        pending_frame_q <= count_frame_q;
         if (late) begin
           learn_q <= '0;
         end
@@ -213,6 +237,13 @@ module cbd_scanner #(
   assign mul_b = (engine_q == EngineBins) ? bins_mul_b : fft_mul_b;
   assign mul_p = ProductW'(mul_a) * ProductW'(mul_b);
 
+  // The bin pass takes each product a cycle late, which keeps its power sum off the multiplier
+  logic signed [ProductW-1:0] bins_product_q;
+
+  always_ff @(posedge clk_engine) begin
+    bins_product_q <= mul_p;
+  end
+
   // FRONT HALF: READ, WINDOW, FFT
 
   cbd_scanner_fft #(
@@ -262,7 +293,7 @@ module cbd_scanner #(
       .ram_rdata_i (ram_rdata),
       .mul_a_o     (bins_mul_a),
       .mul_b_o     (bins_mul_b),
-      .mul_p_i     (mul_p),
+      .mul_p_i     (bins_product_q),
       .push_valid_o(push_valid),
       .push_ready_i(push_ready),
       .push_o      (push)
@@ -344,6 +375,11 @@ module cbd_scanner #(
   engine_clocked_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_q != EngineIdle |-> engine_enable)
   else $error("cbd_scanner: engine busy with its clock gated");
+
+  tick_frame_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tick_i |-> count_frame_q == count_i[CountW-1:FrameStepW] - 1'b1)
+  else $error("cbd_scanner: tick in another 128-sample step than two cycles before");
 
   late_at_tick_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late |-> tick_i && !start)

@@ -64,3 +64,75 @@ $(FALSE_SYNC): dv/curves/cbd_false_sync.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_chan
 TESTS += false-sync
 false-sync: $(FALSE_SYNC)
 	$(FALSE_SYNC) 20000 | tee $(CURVES_OUT)/false-sync.txt
+
+# Thirty-two 4,800-baud bursts starting within three frames through the whole model, on the seed of
+# test-top-capacity-close and 20 more. The variables give longer runs and other spreads.
+CAPACITY_CLOSE := $(CURVES_OUT)/cbd_capacity_close
+CAPACITY_SEEDS ?= 20
+CAPACITY_SPREAD ?= 3
+CAPACITY_SEED ?= top_capacity_close
+
+$(CAPACITY_CLOSE): dv/curves/cbd_capacity_close.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
+
+.PHONY: model-capacity-close
+TESTS += model-capacity-close
+model-capacity-close: $(CAPACITY_CLOSE)
+	$(CAPACITY_CLOSE) $(CAPACITY_SEEDS) $(CAPACITY_SPREAD) $(CAPACITY_SEED) | tee $(CURVES_OUT)/model-capacity-close.txt
+
+# Starts spread over six frames: a carrier seen in C - 1 frames before its neighbours' preamble
+# lines hide it is lost without a record or a drop
+.PHONY: model-capacity-spread
+KNOWN_ISSUES += model-capacity-spread
+model-capacity-spread: $(CAPACITY_CLOSE)
+	$(CAPACITY_CLOSE) 200 6 top_capacity | tee $(CURVES_OUT)/model-capacity-spread.txt
+
+# Two bursts 300 Hz and 600 Hz apart starting in the same frame, against the outcomes stated in
+# the architecture note
+ADJACENT := $(CURVES_OUT)/cbd_adjacent
+
+$(ADJACENT): dv/curves/cbd_adjacent.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
+
+.PHONY: model-adjacent
+TESTS += model-adjacent
+model-adjacent: $(ADJACENT)
+	$(ADJACENT) | tee $(CURVES_OUT)/model-adjacent.txt
+
+# Scanner peaks on noise alone after learning and in the steady state, on the model (about a
+# minute, outside make test)
+SCANNER_NOISE := $(CURVES_OUT)/cbd_scanner_noise
+
+$(SCANNER_NOISE): dv/curves/cbd_scanner_noise.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
+
+.PHONY: scanner-noise
+scanner-noise: $(SCANNER_NOISE)
+	$(SCANNER_NOISE) 4000 20 | tee $(CURVES_OUT)/scanner-noise.txt
+
+# New carrier beside a tone that was on through learning, on the model
+SCANNER_NEIGHBOUR := $(CURVES_OUT)/cbd_scanner_neighbour
+
+$(SCANNER_NEIGHBOUR): dv/curves/cbd_scanner_neighbour.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
+
+.PHONY: scanner-neighbour
+TESTS += scanner-neighbour
+scanner-neighbour: $(SCANNER_NEIGHBOUR)
+	$(SCANNER_NEIGHBOUR) | tee $(CURVES_OUT)/scanner-neighbour.txt
+
+# A 2,400-baud burst whose lower preamble line falls in a 4,800-baud segment, on the model
+LINE_SEGMENT := $(CURVES_OUT)/cbd_line_segment
+
+$(LINE_SEGMENT): dv/curves/cbd_line_segment.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
+
+.PHONY: model-line-segment
+TESTS += model-line-segment
+model-line-segment: $(LINE_SEGMENT)
+	$(LINE_SEGMENT) | tee $(CURVES_OUT)/model-line-segment.txt
