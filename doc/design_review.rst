@@ -25,7 +25,7 @@ Review of the plan
    * - R2
      - A strong burst is seen early, so its start estimate is about 50 symbols before its true start. Its preamble lines at f +- Rs/2 then appear after a merge window placed at the nominal preamble offset and take two extra contexts.
      - high
-     - The line merge window is gone. A new tone is confirmed only when it is still seen C frames after its first sighting (10 at 4,800 baud, 16 at 2,400), longer than any preamble line can last.
+     - The line merge window is gone. A new tone is confirmed only on its C-th sighting, counted once a frame within 24 frames of the first (C of 10 at 4,800 baud, 14 near a 2,400-baud segment, 16 at 2,400), more than any preamble line can give.
      - ``test-allocator`` (lines never confirm), ``model-test`` (bursts at 6 and 20 dB give one detection each)
      - yes
    * - R3
@@ -97,7 +97,7 @@ Review of the plan
    * - R14
      - A strong burst's payload fills about 20 bins whose four-frame sums fluctuate like noise. A bin passes both shoulder tests now and then, giving a false peak every five to ten frames that takes a context until NO_UW.
      - medium
-     - Confirmation: a tone must be seen again C frames after its first sighting.
+     - Confirmation: a tone must be sighted in C frames within 24 frames of its first sighting.
      - ``model-test`` (a strong modulated burst gives one detection), ``test-scanner-model`` (burst case)
      - yes
 
@@ -184,7 +184,7 @@ Faults found during design
    * - D12
      - 32 bursts 903 Hz apart starting within six frames: the last burst's carrier was hidden by its neighbours' preamble lines before it had been seen for 11 frames, so it was never confirmed.
      - medium
-     - C at 4,800 baud is 10 frames, one more than the longest preamble line. With all 32 starting within three frames one burst is still lost (known issue).
+     - C at 4,800 baud is 10 sightings, one more than the longest preamble line, counted within 24 frames of the first sighting, so a carrier hidden for a frame or two is still confirmed. With starts spread over six frames a carrier is still lost now and then (V2).
      - ``test-top-capacity``, ``test-top-capacity-close``
      - yes
 
@@ -310,6 +310,58 @@ The changes D13 and D14 were reviewed before their RTL in the same way.
      - ``CNT_SLIP`` counts with the record.
      - ``test-top-*`` compare every counter with the model, but no top-level test has a slip.
      - in part
+
+Review of the detection changes
+-------------------------------
+
+Two detection rules were changed before their RTL: the scanner floor is learned from a five-bin sum until the peak tests start, so that a floor loaded from one noisy sum no longer starts low, and a pending tone is confirmed by its C-th sighting within 24 frames of the first, so that a carrier hidden for a frame by its neighbours' preamble lines is still allocated. The changes were reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - V1
+     - A 2,400-baud burst 2 to 3 bins above a 4,800-baud segment: its lower preamble line lies in the 4,800-baud segment, is sighted in 10 frames in a row and is confirmed with C = 10, so one burst takes two contexts, or counts two drops when all are busy.
+     - high
+     - C is 14 for a 4,800-baud tone within 1,024 plus the merge radius of an enabled 2,400-baud segment.
+     - ``model-line-segment``, ``test-allocator``
+     - yes
+   * - V2
+     - 32 bursts at 4,800 baud starting over six frames: in 9 of 201 model runs a carrier is seen in 9 frames and then hidden for good, so it gets neither a record nor a drop.
+     - high
+     - Not fixed (known issue).
+     - ``model-capacity-spread`` (known issue)
+     - yes
+   * - V3
+     - A strong tone present while the floor is learned: the five-bin target raises the floor up to 3.5 bins away, and a burst starting 900 Hz away after learning is never detected.
+     - medium
+     - During learning the target is the five-bin sum held to at most twice the bin's own sum.
+     - ``scanner-neighbour``, ``scanner-noise``, ``test-scanner-model``
+     - yes
+   * - V4
+     - Two peaks of one frame that both merge into one entry counted as two sightings by one reading of the rule and one by the other, so the model and the RTL could disagree on the frame of confirmation.
+     - medium
+     - An entry counts at most one sighting a frame.
+     - ``test-allocator`` (two peaks in a frame)
+     - yes
+   * - V5
+     - The outcome stated for bursts 300 Hz and 600 Hz apart held only for carriers on bin centres and used "usually", so a verifier could not check it.
+     - medium
+     - The outcomes are restated in ``interface.rst`` as checkable rules, with the losses stated as a limitation.
+     - ``model-adjacent``, ``test-top-adjacent-bins``
+     - yes
+   * - V6
+     - The backlog figures at allocation were 256 samples short, and a large lookback guard breaks the 40 ms target.
+     - low
+     - Figures corrected (3,840 samples at the 24-frame limit, cleared in 35.2 ms), and the guard for which the target holds is stated (778 samples).
+     - cycle budget in ``architecture.rst``
+     - yes
 
 Review of the split clock gating
 --------------------------------

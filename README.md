@@ -41,7 +41,7 @@ Longer runs have targets of their own. `make curves` runs the BER, acquisition a
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| top-level records against the model | every word | 29 tests pass (22 in the default build, 4 in the reduced builds, 3 on the SRAM macro models), every record matched | `test-top-*` |
+| top-level records against the model | every word | 30 tests pass (23 in the default build, 4 in the reduced builds, 3 on the SRAM macro models), every record matched | `test-top-*` |
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 493 samples (6.4 ms) | `test-top-capacity` |
 | BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.13 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.39 dB / 0.47 dB | `curves` |
@@ -51,8 +51,8 @@ Longer runs have targets of their own. `make curves` runs the BER, acquisition a
 | false sync on noise only, per scanner frame | 0.1% | 0 of 20,000 frames at each rate | `false-sync` |
 | frequency-estimate variance over the Cramér-Rao bound at 6 dB, 4,800 / 2,400 baud | 2 | 1.81 / 1.93 | `curves` |
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
-| setup slack at 64 MHz, slow corner, default build with SRAM macros | 0 | +0.47 ns by the synthesis tool's estimate of the layout, -3.59 ns in the netlist as written (214 endpoints, -195 ns in all) | `synth` |
-| cells, area and flops | none set | 216,830 cells, 7.71 mm2 (4.38 mm2 in 15 SRAM macros), 33,660 flops | `synth` |
+| setup slack at 64 MHz, slow corner, default build with SRAM macros | 0 | +0.32 ns by the synthesis tool's estimate of the layout, -2.49 ns in the netlist as written (114 endpoints, -83 ns in all) | `synth` |
+| cells, area and flops | none set | 219,584 cells, 7.77 mm2 (4.38 mm2 in 15 SRAM macros), 34,284 flops | `synth` |
 | empty band over the 32-burst load, typical corner | 20% | 28.6% (36.7 of 128.6 mW), 23.9% at the nominal sample rate (miss) | `power` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
 | record unit proof, 4 contexts | proved | order, whole records, release and no loss, bounded to 24 cycles | `formal-record` |
@@ -70,11 +70,13 @@ RTL line and branch coverage was last measured before the loop, frame-sync and s
 - `curves-quick` fails on the OQPSK BER at 4,800 baud in the same way.
 - A payload of 256 data symbols or fewer has no pilot block, so a UW lock one beat off still ends as OK with a wrong payload. The pilot check also cannot see a slip late in a pilot block or after the last block, so an OK record vouches for its pilot blocks, not for the data after the last one. Such a record is data corruption, and it blocks a release.
 - An OQPSK burst whose loops settled half a symbol off can have its UW taken one beat early in the other alignment (correlation 110 to 120 against a threshold of 120), and it ends as LOST at its first pilot block (`test-frame-sync`).
-- Two carriers 300 Hz apart give one detection and one OK record between them, and at 600 Hz one of the two OK records has about half its bits wrong (`test-top-adjacent-bins`). Block and model agree.
-- `test-top-capacity-close` gets 31 of 32 records when all 32 bursts start within three frames: the preamble lines of its neighbours hide one carrier before its tenth frame, so it is never confirmed. Block and model agree.
-- `test-scanner-noise` fails: noise alone gives an occasional peak after learning (one in 20 to 40 frames), because a floor loaded from a single four-frame sum can start low. No such peak has led to a detection (`false-sync`).
+- Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
+- With 32 bursts at 4,800 baud whose starts spread over six frames, 192 of 201 model runs give one record per burst (`model-capacity-spread`). In the other runs a carrier is seen in 9 frames, one short of C, and then hidden by its neighbours' preamble lines, so it gets neither a record nor a drop. All 32 are allocated when they start within three frames (`test-top-capacity-close`, `model-capacity-close`).
+- Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
+- At Eb/N0 of 20 dB a 4,800-baud burst's lower preamble line, followed by its UW and data spectrum, gave 10 sightings and a second detection in 3 of 10 filler sequences of `model-line-segment`. With free contexts that is a stray record with status NO_UW.
+- A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
-- The netlist as written misses 64 MHz at the slow corner on 214 endpoints (`synth`): the scanner's FFT multiply-accumulate (-3.59 ns), the back's shared multipliers (-2.71 ns, best -1.98 ns in five attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the front lane's accumulator (-1.37 ns), the ring's sample count from `s_axis_tvalid_i` (-1.17 ns), the allocator's start estimate (-0.83 ns), the scheduler's token (-0.69 ns) and the Es/N0 squarer (-0.41 ns). The tool's estimate of the layout meets the clock with 0.47 ns to spare. Layout has not been run.
+- The netlist as written misses 64 MHz at the slow corner on 114 endpoints (`synth`): the back's shared multipliers (-2.49 ns, best -1.98 ns in five attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the ring's sample count from `s_axis_tvalid_i` (-2.23 ns), the scanner's window product and bin-pass multipliers (-1.72 ns), the scheduler's token (-0.57 ns), the Es/N0 squarer (-0.30 ns) and the front's request count (-0.11 ns). The tool's estimate of the layout meets the clock with 0.32 ns to spare. Layout has not been run.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672.
 - The empty band draws 28.6% of the 32-burst load (`power`). The allocator's tone table (21.9 mW) and the register file (6.5 mW) run on the free-running clock, and the scanner works about half of the time at the noise test's sample rate. The split clock gating in `architecture.rst` (Idle control) was reviewed and is not built yet.
 - Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
@@ -83,7 +85,8 @@ RTL line and branch coverage was last measured before the loop, frame-sync and s
 - The record unit's proof is bounded to 24 cycles, not inductive. `test-scheduler` never reaches the one-cycle early-abort window, so that assertion is covered by the proof only.
 - In the builds without QPSK or Es/N0 the top-level tests are the modes test at 4,800 baud and the moderate test only (`test-top-no-qpsk-*`, `test-top-no-esn0-*`).
 - A pilot check waits for the next symbol beat, so a burst whose pilot block ends in the last job before the input stops stays busy until more samples arrive.
-- Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved. The equivalence proofs of m12 and m16 run outside `make test` (`mutant-proofs`).
+- Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved. The equivalence proofs of m12 and m16 run outside `make test` (`mutant-proofs`), and the proof of m16 has not been re-run since the allocator's confirmation rule changed.
+- The allocator's cover run (`formal-allocator-cover`, outside `make test`) needs a depth of 60 since an allocation takes ten frames with a sighting, and it has not been run to that depth.
 - The new top-level tests have not been run in the Verilator build.
 
 The tools are described in `tools/README.rst`.
