@@ -32,8 +32,8 @@ Review of the plan
      - At 5 cycles per sample with two backlogged contexts, a job issued just before the abort point waits behind another context's job, and every sample it fetches has been overwritten. Symbols built from them reach the record. A finished context held by output back-pressure for over 106 ms also raises a false overrun.
      - high
      - The front fetches a whole job before mixing and checks each sample against the write count minus 8,192. A lapped sample voids the job and the burst ends with OVERRUN after the previous job. Finishing contexts are not checked.
-     - ``test-scheduler`` (lapped fetch at an accelerated rate), ``test-front`` (void job). The back-pressure case past 106 ms has no test yet.
-     - in part
+     - ``test-scheduler`` (lapped fetch at an accelerated rate), ``test-front`` (void job), ``test-top-stall-ring`` (output held for about three ring lengths while every context waits)
+     - yes
    * - R4
      - BPSK at 4,800 baud and 6 dB: a one-lag frequency estimate over the carrier is about 27 Hz rms, while a loop sized for the ramp pulls in about 25 Hz, so many bursts slip during the UW and end as NO_UW.
      - high
