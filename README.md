@@ -43,13 +43,13 @@ Longer runs have targets of their own. `make curves` runs the BER, acquisition a
 |---|---|---|---|
 | top-level records against the model | every word | 30 tests pass (23 in the default build, 4 in the reduced builds, 3 on the SRAM macro models), every record matched | `test-top-*` |
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 493 samples (6.4 ms) | `test-top-capacity` |
-| BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.13 dB | `curves` |
+| BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.14 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.39 dB / 0.47 dB | `curves` |
 | BER loss at 1e-3 (last crossing), OQPSK 4,800 / 2,400 baud | 1.5 dB | above 1e-3 up to 9.5 dB (miss) | `curves` |
 | records with status OK and more than 10% of bits wrong | 0 | 0 in 5,320 bursts per BPSK and QPSK rate and 6,120 per OQPSK rate | `curves` |
-| UW lock of BPSK at 6 dB at the right place, 4,800 / 2,400 baud | 99% | 100.0% / 99.95% of 2,000 | `curves` |
+| UW lock of BPSK at 6 dB at the right place, 4,800 / 2,400 baud | 99% | 100.0% / 100.0% of 2,000 | `curves` |
 | false sync on noise only, per scanner frame | 0.1% | 0 of 20,000 frames at each rate | `false-sync` |
-| frequency-estimate variance over the Cramér-Rao bound at 6 dB, 4,800 / 2,400 baud | 2 | 1.81 / 1.93 | `curves` |
+| frequency-estimate variance over the Cramér-Rao bound at 6 dB, 4,800 / 2,400 baud | 2 | 1.82 / 1.92 | `curves` |
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
 | setup slack at 64 MHz, slow corner, default build with SRAM macros | 0 | +0.32 ns by the synthesis tool's estimate of the layout, -2.49 ns in the netlist as written (114 endpoints, -83 ns in all) | `synth` |
 | cells, area and flops | none set | 219,584 cells, 7.77 mm2 (4.38 mm2 in 15 SRAM macros), 34,284 flops | `synth` |
