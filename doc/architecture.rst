@@ -514,7 +514,7 @@ Idle control
 
 The RTL today has two clock gates. ``cbd_idle_ctrl`` holds one gate for the whole job pipeline (scheduler, front, back, frame sync and record unit). Its enable is high while the scheduler holds a busy context or a token in flight, while the record unit holds a finish or a record, or while the allocator offers an init token, and the same level (``pipe_ram_enable``) is ANDed into the RAM enables of the front, the back and the matched filter. The scanner gates its FFT and bin pass with a gate of its own (enable ``busy_q || start``) and keeps its frame control and peak FIFO on ``clk_i``. The ring, the allocator and the register file run on ``clk_i``, and ``cbd_top`` ties ``test_en_i`` of both gates low. The split into unit domains and register banks below is specified but not yet built.
 
-With that gating ``make power`` puts the empty band at 27.6% of the 32-burst load (37.5 mW against 135.8 mW at the typical corner), where the limit is 20%. The allocator (21.3 mW, 62% of its flops being the tone table) and the register file (6.5 mW) draw it on the free-running clock. The scanner adds 9.1 mW, because the noise test runs near the scanner rate, where the engine works half of the time. At the nominal rate the scanner draws 2.3 mW and the empty band 22.6% of the load.
+With that gating ``make power`` puts the empty band at 29.2% of the 32-burst load (38.1 mW against 130.4 mW at the typical corner), where the limit is 20%. The allocator (23.2 mW, most of its flops being the tone table) and the register file (6.5 mW) draw it on the free-running clock. The scanner adds 7.9 mW, because the noise test runs near the scanner rate, where the engine works half of the time. At the nominal rate the scanner draws 2.3 mW and the empty band 25.0% of the load.
 
 A single burst at the live edge needs one job of about 700 cycles every 64 samples, that is every 53,333 cycles at the nominal rate, and the scanner works about 5,700 of every 106,667 cycles. We therefore gate each unit by its own work and each register bank by its own writes, not the whole pipeline by the busy set.
 

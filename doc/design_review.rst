@@ -430,4 +430,4 @@ The split of the clock gating into unit domains and register banks (``architectu
 Risk
 ----
 
-``make power`` puts the empty band at 27.6% of the 32-burst load (22.6% at the nominal sample rate), against the 20% limit, with the gating built today. The split gating above is meant to bring it down.
+``make power`` puts the empty band at 29.2% of the 32-burst load (25.0% at the nominal sample rate), against the 20% limit, with the gating built today. The split gating above is meant to bring it down.

@@ -53,7 +53,7 @@ Longer runs have targets of their own. `make curves` runs the BER, acquisition a
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
 | setup slack at 64 MHz, slow corner, default build with SRAM macros | 0 | +0.32 ns by the synthesis tool's estimate of the layout, -2.49 ns in the netlist as written (114 endpoints, -83 ns in all) | `synth` |
 | cells, area and flops | none set | 219,584 cells, 7.77 mm2 (4.38 mm2 in 15 SRAM macros), 34,284 flops | `synth` |
-| empty band over the 32-burst load, typical corner | 20% | 28.6% (36.7 of 128.6 mW), 23.9% at the nominal sample rate (miss) | `power` |
+| empty band over the 32-burst load, typical corner | 20% | 29.2% (38.1 of 130.4 mW), 25.0% at the nominal sample rate (miss) | `power` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
 | record unit proof, 4 contexts | proved | order, whole records, release and no loss, bounded to 24 cycles | `formal-record` |
 | allocator ownership proof, 4 contexts | proved | k-induction passes at depth 6 | `formal-allocator` |
@@ -78,7 +78,7 @@ RTL line and branch coverage was last measured before the loop, frame-sync and s
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
 - The netlist as written misses 64 MHz at the slow corner on 114 endpoints (`synth`): the back's shared multipliers (-2.49 ns, best -1.98 ns in five attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the ring's sample count from `s_axis_tvalid_i` (-2.23 ns), the scanner's window product and bin-pass multipliers (-1.72 ns), the scheduler's token (-0.57 ns), the Es/N0 squarer (-0.30 ns) and the front's request count (-0.11 ns). The tool's estimate of the layout meets the clock with 0.32 ns to spare. Layout has not been run.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672.
-- The empty band draws 28.6% of the 32-burst load (`power`). The allocator's tone table (21.9 mW) and the register file (6.5 mW) run on the free-running clock, and the scanner works about half of the time at the noise test's sample rate. The split clock gating in `architecture.rst` (Idle control) was reviewed and is not built yet.
+- The empty band draws 29.2% of the 32-burst load (`power`). The allocator's tone table (23.2 mW with the rest of the allocator) and the register file (6.5 mW) run on the free-running clock, and the scanner works about half of the time at the noise test's sample rate. The split clock gating in `architecture.rst` (Idle control) was reviewed and is not built yet.
 - Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
 - The elaboration check warns of registers on a gated clock that read registers of the same edge (scanner, allocator, scheduler and record unit). These have not been looked into.
 - The allocator takes a frame's settings when it handles that frame's marker. That is the snapshot of the frame's tick only at or below the guaranteed scanner rate.
