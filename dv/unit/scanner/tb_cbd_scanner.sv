@@ -982,37 +982,8 @@ module tb_cbd_scanner;
 
   // BIN PASS, READ FROM INSIDE THE SCANNER
 
-  // FFT output and power of each bin as it enters the window, because the window carries
-  // neither past the power stage
-  logic signed [15:0] bin_xr   [Points];
-  logic signed [15:0] bin_xi   [Points];
-  logic        [31:0] bin_power[Points];
-
-  always @(posedge clk) begin
-    if (u_dut.u_bins.state_q == 2'd2) begin
-      if (u_dut.u_bins.phase_q == 2'd3 && u_dut.u_bins.advance && u_dut.u_bins.read_active) begin
-        bin_xr[u_dut.u_bins.read_bin] = u_dut.u_bins.read_xr_q;
-        bin_xi[u_dut.u_bins.read_bin] = u_dut.u_bins.read_xi_q;
-      end
-      if (u_dut.u_bins.phase_q == 2'd2 && u_dut.u_bins.write_history)
-        bin_power[u_dut.u_bins.hand_bin_q] = u_dut.u_bins.hand_power_q;
-    end
-  end
-
-  assign obs_valid = u_dut.u_bins.decide_active && u_dut.u_bins.phase_q == 2'd3 &&
-      u_dut.u_bins.commit;
-  assign obs_frame = u_dut.frame_q[FrameW-1:0];
-  assign obs_learn = u_dut.frame_learn_q;
-  assign obs_bin = u_dut.u_bins.center.bin;
-  assign obs_xr = bin_xr[obs_bin];
-  assign obs_xi = bin_xi[obs_bin];
-  assign obs_power = bin_power[obs_bin];
-  assign obs_sum = u_dut.u_bins.center.sum;
-  assign obs_floor = u_dut.u_bins.floor_valid ? u_dut.u_bins.center.floor : '0;
-  assign obs_hot = u_dut.u_bins.hot_q;
-  assign obs_alpha = u_dut.u_bins.center.alpha;
-  assign obs_near = u_dut.u_bins.near;
-  assign obs_peak = u_dut.u_bins.peak_q;
-  assign obs_tone = u_dut.u_bins.peak_q ? u_dut.u_bins.tone : '0;
+  `define CBD_SCANNER_INST u_dut
+  `include "dv/unit/scanner/cbd_scanner_bin_pass.svh"
+  `undef CBD_SCANNER_INST
 
 endmodule

@@ -723,38 +723,8 @@ module tb_cbd_scanner_model;
 
   // BIN PASS, READ FROM INSIDE THE SCANNER
 
-  // FFT output and power of each bin as it enters the window, because the window carries
-  // neither past the power stage
-  logic signed [15:0] bin_xr[Bins];
-  logic signed [15:0] bin_xi[Bins];
-  logic [31:0] bin_power[Bins];
-
-  always @(posedge clk) begin
-    if (i_scanner.u_bins.state_q == 2'd2) begin
-      if (i_scanner.u_bins.phase_q == 2'd3 && i_scanner.u_bins.advance &&
-          i_scanner.u_bins.read_active) begin
-        bin_xr[i_scanner.u_bins.read_bin] = i_scanner.u_bins.read_xr_q;
-        bin_xi[i_scanner.u_bins.read_bin] = i_scanner.u_bins.read_xi_q;
-      end
-      if (i_scanner.u_bins.phase_q == 2'd2 && i_scanner.u_bins.write_history)
-        bin_power[i_scanner.u_bins.hand_bin_q] = i_scanner.u_bins.hand_power_q;
-    end
-  end
-
-  assign obs_valid = i_scanner.u_bins.decide_active && i_scanner.u_bins.phase_q == 2'd3 &&
-      i_scanner.u_bins.commit;
-  assign obs_frame = i_scanner.frame_q[FrameW-1:0];
-  assign obs_learn = i_scanner.frame_learn_q;
-  assign obs_bin = i_scanner.u_bins.center.bin;
-  assign obs_xr = bin_xr[obs_bin];
-  assign obs_xi = bin_xi[obs_bin];
-  assign obs_power = bin_power[obs_bin];
-  assign obs_sum = i_scanner.u_bins.center.sum;
-  assign obs_floor = i_scanner.u_bins.floor_valid ? i_scanner.u_bins.center.floor : '0;
-  assign obs_hot = i_scanner.u_bins.hot_q;
-  assign obs_alpha = i_scanner.u_bins.center.alpha;
-  assign obs_near = i_scanner.u_bins.near;
-  assign obs_peak = i_scanner.u_bins.peak_q;
-  assign obs_tone = i_scanner.u_bins.peak_q ? i_scanner.u_bins.tone : '0;
+  `define CBD_SCANNER_INST i_scanner
+  `include "dv/unit/scanner/cbd_scanner_bin_pass.svh"
+  `undef CBD_SCANNER_INST
 
 endmodule
