@@ -10,7 +10,6 @@ module cbd_front #(
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic ram_enable_i,
 
     input  logic   token_valid_i,
     output logic   token_ready_o,
@@ -27,7 +26,9 @@ module cbd_front #(
 
     output logic        beat_valid_o,
     input  logic        beat_ready_i,
-    output front_beat_t beat_o
+    output front_beat_t beat_o,
+
+    output logic active_o
 );
 
   import cbd_pkg::*;
@@ -156,10 +157,10 @@ module cbd_front #(
       .Width($bits(sample_t))
   ) u_job_buffer (
       .clk_i  (clk_i),
-      .wen_i  (ring_rsp_valid_i && ram_enable_i),
+      .wen_i  (ring_rsp_valid_i),
       .waddr_i({fetch_ptr_q, response_count_q[JobShift-1:0]}),
       .wdata_i(ring_rsp_i.sample),
-      .ren_i  (sample_read && ram_enable_i),
+      .ren_i  (sample_read),
       .raddr_i({lane_ptr_q, sample_index}),
       .rdata_o(sample)
   );
@@ -173,6 +174,7 @@ module cbd_front #(
   logic beat_is_data;
   logic beat_last;
   iq_t  beat_value;
+  logic lane_active;
 
   assign lane_job_valid = slot_used_q[lane_ptr_q] && slot_fetched_q[lane_ptr_q] &&
       !slot_laned_q[lane_ptr_q];
@@ -183,7 +185,6 @@ module cbd_front #(
   ) u_lane (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .ram_enable_i(ram_enable_i),
       .job_valid_i(lane_job_valid),
       .job_kind_i(slot_token_q[lane_ptr_q].kind),
       .job_void_i(slot_lapped_q[lane_ptr_q]),
@@ -200,7 +201,8 @@ module cbd_front #(
       .beat_last_o(beat_last),
       .beat_value_o(beat_value),
       .freq_update_i(freq_update_i),
-      .freq_update_data_i(freq_update_data_i)
+      .freq_update_data_i(freq_update_data_i),
+      .active_o(lane_active)
   );
 
   // BEAT QUEUE
@@ -258,6 +260,11 @@ module cbd_front #(
     beat_o.value = head.value;
   end
 
+  // ACTIVE TERM
+
+  assign active_o = slot_used_q != '0 || request_count_q != '0 || queue_count_q != '0 ||
+      lane_active;
+
   // ASSERTIONS
 
 `ifndef SYNTHESIS
@@ -309,9 +316,10 @@ module cbd_front #(
   assert property (token_valid_i |-> token_i.kind inside {TokInit, TokJob, TokAbort})
   else $error("cbd_front: token of unknown kind %0d", token_i.kind);
 
-  ring_access_enabled_a :
-  assert property (!ram_enable_i |-> !ring_rsp_valid_i && !ring_req_valid_o && !beat_push)
-  else $error("cbd_front: ring traffic while the RAM enable is low");
+  front_quiet_a :
+  assert property (!active_o && !token_valid_i && !freq_update_i && !ring_rsp_valid_i |->
+                   !ring_req_valid_o && !beat_valid_o && !sample_read && !beat_push ##1 !active_o)
+  else $error("cbd_front: work while the active term and every input valid are low");
 `endif
 
 endmodule

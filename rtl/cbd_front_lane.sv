@@ -6,7 +6,6 @@ module cbd_front_lane #(
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic ram_enable_i,
 
     input  logic                                                   job_valid_i,
     input  cbd_pkg::token_kind_e                                   job_kind_i,
@@ -26,7 +25,9 @@ module cbd_front_lane #(
     output cbd_pkg::iq_t beat_value_o,
 
     input logic         freq_update_i,
-    input freq_update_t freq_update_data_i
+    input freq_update_t freq_update_data_i,
+
+    output logic active_o
 );
 
   import cbd_pkg::*;
@@ -194,10 +195,10 @@ module cbd_front_lane #(
       .Width(PhaseW)
   ) u_phase (
       .clk_i  (clk_i),
-      .wen_i  (phase_write && ram_enable_i),
+      .wen_i  (phase_write),
       .waddr_i(phase_write_ctx),
       .wdata_i(phase_write_data),
-      .ren_i  (start_job && ram_enable_i),
+      .ren_i  (start_job),
       .raddr_i(job_ctx_i),
       .rdata_o(phase_rdata)
   );
@@ -571,6 +572,12 @@ module cbd_front_lane #(
   assign beat_value_o.i = r_token_q ? '0 : round_decim(acc_i_q);
   assign beat_value_o.q = r_token_q ? '0 : round_decim(acc_q_q);
 
+  // ACTIVE TERM
+
+  assign active_o = state_q != LaneIdle || b_mix_q || b_copy_q || b_decim_q || b_token_q ||
+      m_mix_q || m_decim_q || m_token_q || c_mix_q || c_decim_q || c_token_q || r_push_q ||
+      update_q || add_q;
+
   // WORKING RAMS
 
   logic [PairW-1:0] copy_wdata;
@@ -582,10 +589,10 @@ module cbd_front_lane #(
       .Width(PairW)
   ) u_history (
       .clk_i  (clk_i),
-      .wen_i  (history_write && ram_enable_i),
+      .wen_i  (history_write),
       .waddr_i({ctx_q, HistoryAddrW'(c_sample_q - JobShift'(JobSamples - HistoryWords))}),
       .wdata_i({mixed_quadrature, mixed_in_phase_q}),
-      .ren_i  (history_read && ram_enable_i),
+      .ren_i  (history_read),
       .raddr_i({ctx_q, history_word}),
       .rdata_o(history_rdata)
   );
@@ -595,10 +602,10 @@ module cbd_front_lane #(
       .Width(PairW)
   ) u_copy (
       .clk_i  (clk_i),
-      .wen_i  (b_copy_q && ram_enable_i),
+      .wen_i  (b_copy_q),
       .waddr_i(HistoryAddrW'(b_sample_q)),
       .wdata_i(copy_wdata),
-      .ren_i  (decim_issue && window_in_history && ram_enable_i),
+      .ren_i  (decim_issue && window_in_history),
       .raddr_i(HistoryAddrW'(window_q)),
       .rdata_o(copy_rdata)
   );
@@ -608,10 +615,10 @@ module cbd_front_lane #(
       .Width(PairW)
   ) u_mixed (
       .clk_i  (clk_i),
-      .wen_i  (mixed_write && ram_enable_i),
+      .wen_i  (mixed_write),
       .waddr_i(c_sample_q),
       .wdata_i({mixed_quadrature, mixed_in_phase_q}),
-      .ren_i  (decim_issue && !window_in_history && ram_enable_i),
+      .ren_i  (decim_issue && !window_in_history),
       .raddr_i(JobShift'(window_q - WindowW'(HistoryWords))),
       .rdata_o(mixed_rdata)
   );
@@ -629,10 +636,6 @@ module cbd_front_lane #(
   mix_fits_a :
   assert property (c_mix_q |-> mix_rounded >= -(2 ** (MixW - 1)) && mix_rounded < 2 ** (MixW - 1))
   else $error("cbd_front_lane: mixed sample %0d leaves %0d bits", mix_rounded, MixW);
-
-  ram_access_enabled_a :
-  assert property (!ram_enable_i |-> !(start || state_q != LaneIdle || b_copy_q || c_mix_q))
-  else $error("cbd_front_lane: RAM access while the RAM enable is low");
 
   one_reserve_a :
   assert property (!(start && decim_issue && decim_tap == '0))

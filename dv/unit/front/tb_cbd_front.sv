@@ -44,7 +44,6 @@ module tb_cbd_front;
   cbd_front u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .ram_enable_i      (1'b1),
       .token_valid_i     (token_valid),
       .token_ready_o     (token_ready),
       .token_i           (token),
@@ -57,7 +56,8 @@ module tb_cbd_front;
       .freq_update_data_i(freq_update_data),
       .beat_valid_o      (beat_valid),
       .beat_ready_i      (beat_ready),
-      .beat_o            (beat)
+      .beat_o            (beat),
+      .active_o          ()
   );
 
   // BOOKKEEPING

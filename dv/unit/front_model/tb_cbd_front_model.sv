@@ -162,7 +162,6 @@ module tb_cbd_front_model;
   cbd_front i_front (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .ram_enable_i      (1'b1),
       .token_valid_i     (token_valid),
       .token_ready_o     (token_ready),
       .token_i           (token),
@@ -175,7 +174,8 @@ module tb_cbd_front_model;
       .freq_update_data_i(update),
       .beat_valid_o      (beat_valid),
       .beat_ready_i      (beat_ready),
-      .beat_o            (beat)
+      .beat_o            (beat),
+      .active_o          ()
   );
 
   // TESTBENCH STATE
