@@ -15,7 +15,6 @@ module cbd_back #(
     // verilator lint_off SYNCASYNCNET
     input  logic                    rst_ni,              // also disables the assertions
     // verilator lint_on SYNCASYNCNET
-    input  logic                    ram_enable_i,
     // Tokens and decimated samples from the front
     input  logic                    beat_valid_i,
     output logic                    beat_ready_o,
@@ -30,7 +29,8 @@ module cbd_back #(
     // UW lock from frame sync
     input  logic                    lock_i,
     input  logic         [CtxW-1:0] lock_ctx_i,
-    output logic                    busy_o
+    output logic                    busy_o,
+    output logic                    active_o
 );
 
   import cbd_pkg::*;
@@ -226,7 +226,6 @@ module cbd_back #(
   ) u_datapath (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .ram_enable_i  (ram_enable_i),
       .job_start_i   (mf_start),
       .ctx_i         (tok_q.ctx),
       .rate_i        (state_q.base.rate),
@@ -330,7 +329,7 @@ module cbd_back #(
       .Width(WordW)
   ) u_state (
       .clk_i  (clk_i),
-      .en_i   (ram_en && ram_enable_i),
+      .en_i   (ram_en),
       .we_i   (ram_we),
       .addr_i ({tok_q.ctx, word_q}),
       .wdata_i(ram_wdata),
@@ -622,6 +621,7 @@ module cbd_back #(
   assign beat_valid_o             = out_valid_q;
   assign beat_o                   = out_q;
   assign busy_o                   = (st_q != StIdle) || out_valid_q;
+  assign active_o                 = busy_o || mf_busy || freq_we;
 
   assign freq_update_o            = freq_we;
   assign freq_update_data_o.ctx   = tok_q.ctx;
@@ -654,9 +654,11 @@ module cbd_back #(
                    beat_valid_i && beat_ready_o && st_q != StIdle |-> beat_i.is_data)
   else $error("cbd_back: token beat inside a job's data");
 
-  ram_enabled_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en |-> ram_enable_i)
-  else $error("cbd_back: state RAM access while RAM enables are held low");
+  back_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !active_o && !beat_valid_i && !lock_i |->
+                   !ram_en && !beat_valid_o && !freq_update_o ##1 !active_o)
+  else $error("cbd_back: work while the active term and every input valid are low");
 
   samples_after_load_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid |-> st_q == StFilter)

@@ -18,7 +18,6 @@ module cbd_back_datapath #(
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,  // also disables the assertions
     // verilator lint_on SYNCASYNCNET
-    input logic ram_enable_i,
     // Job
     input logic job_start_i,
     input logic [CtxW-1:0] ctx_i,
@@ -166,7 +165,6 @@ module cbd_back_datapath #(
   ) u_matched_filter (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .ram_enable_i(ram_enable_i),
       .start_i     (job_start_i),
       .ctx_i       (ctx_i),
       .rate_i      (rate_i),

@@ -13,7 +13,6 @@ module cbd_matched_filter #(
     // verilator lint_off SYNCASYNCNET
     input  logic                        rst_ni,        // also disables the assertions
     // verilator lint_on SYNCASYNCNET
-    input  logic                        ram_enable_i,
     // Job
     input  logic                        start_i,
     input  logic           [  CtxW-1:0] ctx_i,
@@ -340,7 +339,7 @@ module cbd_matched_filter #(
       .Width(2 * 32)
   ) u_history (
       .clk_i  (clk_i),
-      .en_i   (ram_en && ram_enable_i),
+      .en_i   (ram_en),
       .we_i   (ram_we),
       .addr_i (ram_addr),
       .wdata_i(ram_wdata),
@@ -389,10 +388,6 @@ module cbd_matched_filter #(
   taps_in_buffer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> newest >= tap_q)
   else $error("cbd_matched_filter: tap reaches before the history");
-
-  ram_enabled_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en |-> ram_enable_i)
-  else $error("cbd_matched_filter: history access while RAM enables are held low");
 
   ram_exclusive_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(loading_q && writing_q))

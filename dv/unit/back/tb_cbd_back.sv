@@ -47,7 +47,6 @@ module tb_cbd_back;
   cbd_back u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .ram_enable_i      (1'b1),
       .beat_valid_i      (in_valid),
       .beat_ready_o      (in_ready),
       .beat_i            (in_beat),
@@ -58,7 +57,8 @@ module tb_cbd_back;
       .freq_update_data_o(update),
       .lock_i            (lock),
       .lock_ctx_i        (lock_ctx),
-      .busy_o            (busy)
+      .busy_o            (busy),
+      .active_o          ()
   );
 
   longint unsigned cycle = 0;

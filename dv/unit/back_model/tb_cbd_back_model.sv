@@ -202,7 +202,6 @@ module tb_cbd_back_model;
   cbd_back i_back (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .ram_enable_i      (1'b1),
       .beat_valid_i      (in_valid),
       .beat_ready_o      (in_ready),
       .beat_i            (in_beat),
@@ -213,7 +212,8 @@ module tb_cbd_back_model;
       .freq_update_data_o(update),
       .lock_i            (lock),
       .lock_ctx_i        (lock_ctx),
-      .busy_o            (busy)
+      .busy_o            (busy),
+      .active_o          ()
   );
 
   // TESTBENCH STATE
