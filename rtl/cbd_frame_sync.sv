@@ -37,7 +37,8 @@ module cbd_frame_sync #(
     input  logic                  finish_ready_i,
     output header_t               finish_o,
 
-    output logic busy_o
+    output logic busy_o,
+    output logic active_o
 );
 
   localparam int unsigned NumContexts = Cfg.num_contexts;
@@ -669,6 +670,7 @@ module cbd_frame_sync #(
   assign rec_write_o      = rec_write_q;
   assign rec_write_data_o = rec_write_data_q;
   assign busy_o           = (state_q != StIdle) || esno_busy;
+  assign active_o         = busy_o || lock_q || retire_q || finishing_q || init_q || rec_write_q;
 
   // ASSERTIONS
 
@@ -716,6 +718,12 @@ module cbd_frame_sync #(
   esno_only_while_waiting_a :
   assert property (esno_busy |-> state_q == StEsno)
   else $error("cbd_frame_sync: Es/N0 estimate outside its wait state");
+
+  sync_quiet_a :
+  assert property (!active_o && !beat_valid_i |->
+                   !ram_en && !lock_o && !retire_o && !finishing_o && !init_o && !rec_write_o &&
+                   !finish_valid_o ##1 !active_o)
+  else $error("cbd_frame_sync: work while the active term and the beat valid are low");
 
   // The back takes the tracking gains from the job after the lock, so the lock pulse of a job
   // must leave before that job is retired

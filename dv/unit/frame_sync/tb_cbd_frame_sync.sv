@@ -62,7 +62,8 @@ module tb_cbd_frame_sync;
       .finish_valid_o  (finish_valid),
       .finish_ready_i  (finish_ready),
       .finish_o        (finish),
-      .busy_o          (busy)
+      .busy_o          (busy),
+      .active_o        ()
   );
 
   // BOOKKEEPING
