@@ -43,7 +43,8 @@ module cbd_record_out #(
     output logic                    record_slip_o,
     output logic             [31:0] record_catchup_o,
 
-    output logic busy_o  // a record is queued or being sent
+    output logic busy_o,   // a record is queued or being sent
+    output logic active_o
 );
 
   localparam int unsigned ContextSlots = 2 ** CtxW;
@@ -546,6 +547,7 @@ module cbd_record_out #(
   assign record_slip_o    = header_q.slips != '0;
   assign record_catchup_o = catchup_q;
   assign busy_o           = (send_state_q != SendIdle) || (order_count_q != '0) || row1_pending_q;
+  assign active_o         = busy_o || flush_q || item_valid_q || (out_count_q != '0);
 
   // ASSERTIONS
 
@@ -701,6 +703,12 @@ module cbd_record_out #(
   nothing_lost_a :
   assert property (int'(expect_count_q) == int'(order_count_q) + int'(send_state_q != SendIdle))
   else $error("cbd_record_out: %0d records owed, %0d held", expect_count_q, order_count_q);
+
+  record_quiet_a :
+  assert property (!active_o && !write_i && !finish_valid_i && !init_i |->
+                   !header_wen && !header_ren && !lane_read && !m_axis_tvalid_o && !release_o &&
+                   !record_o ##1 !active_o)
+  else $error("cbd_record_out: work while the active term and every input valid are low");
 `endif
 
 endmodule

@@ -67,7 +67,8 @@ module cbd_record_out_formal (
       .record_o        (record_event),
       .record_status_o (record_status),
       .record_catchup_o(record_catchup),
-      .busy_o          (busy)
+      .busy_o          (busy),
+      .active_o        ()
   );
 
   // ENVIRONMENT

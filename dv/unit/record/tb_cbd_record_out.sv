@@ -60,7 +60,8 @@ module tb_cbd_record_out;
       .record_o        (record_event),
       .record_status_o (record_status),
       .record_catchup_o(record_catchup),
-      .busy_o          (busy)
+      .busy_o          (busy),
+      .active_o        ()
   );
 
   // BOOKKEEPING
