@@ -38,7 +38,11 @@ module cbd_scanner #(
     output logic learning_o,
     output logic peak_event_o,
     output logic frame_event_o,
-    output logic late_event_o
+    output logic late_event_o,
+
+    // Domain enables, for the checks of the top level
+    output logic scan_enable_o,
+    output logic engine_enable_o
 );
 
   import cbd_pkg::*;
@@ -55,16 +59,38 @@ module cbd_scanner #(
   localparam int unsigned PeakPtrW = $clog2(PeakDepth);
   localparam int unsigned PeakCountW = PeakPtrW + 1;
 
-  // FRAME CONTROL, FREE-RUNNING CLOCK
+  // FRAME CONTROL CLOCK
+
+  // The frame of a tick is formed from the count over the two cycles before the tick, so the
+  // domain opens while the count is within four samples of the tick (124 to 127 modulo 128).
+  // That term covers the tick itself, which has the input stream's valid in its cone.
+  logic                  clk_scan;
+  logic                  scan_enable;
+  logic                  scan_active;
+  logic                  tick_near;
+  logic                  pending_q;
+  logic                  busy_q;
+  logic [PeakCountW-1:0] peak_count_q;
+
+  assign tick_near   = &count_i[FrameStepW-1:2];
+  assign scan_active = pending_q || busy_q || peak_count_q != '0;
+  assign scan_enable = tick_near || scan_active;
+
+  cbd_clock_gate u_scan_gate (
+      .clk_i    (clk_i),
+      .en_i     (scan_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_scan)
+  );
+
+  // FRAME CONTROL
 
   // A ticked frame waits in pending until the engine is free. If the next tick finds it still
   // waiting, it is dropped as late and the learning period starts again. The snapshot of a tick
   // is seen from the cycle after it, so a frame ticked with the enable clear is dropped there.
-  logic                    pending_q;
   logic [FrameNumberW-1:0] pending_frame_q;
   logic [      LearnW-1:0] learn_q;  // L of the next frame
   logic [             1:0] slot_q;  // history slot of the next frame
-  logic                    busy_q;
   logic                    start;
   logic                    late;
   logic                    disabled;
@@ -79,7 +105,7 @@ module cbd_scanner #(
   logic [FrameNumberW-1:FrameLowW] frame_high_q;
   logic [        FrameNumberW-1:0] count_frame_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_scan or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_low_q   <= '0;
       frame_high_q  <= '0;
@@ -98,7 +124,7 @@ module cbd_scanner #(
   assign late     = tick_i && pending_q && !start;
   assign disabled = pending_q && !enable_i && !tick_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_scan or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q       <= 1'b0;
       pending_frame_q <= '0;
@@ -133,7 +159,7 @@ module cbd_scanner #(
   assign learning_o   = (learn_q < LearnW'(MinLearn)) || (learn_q < cfg_i.learn_frames);
   assign late_event_o = late;
 
-  // CLOCK GATE
+  // ENGINE CLOCK
 
   logic clk_engine;
   logic engine_enable;
@@ -301,14 +327,13 @@ module cbd_scanner #(
 
   assign frame_event_o = engine_done;
 
-  // PEAK FIFO, FREE-RUNNING CLOCK
+  // PEAK FIFO
 
-  peak_t                  peak_fifo_q  [PeakDepth];
-  logic  [  PeakPtrW-1:0] peak_wr_q;
-  logic  [  PeakPtrW-1:0] peak_rd_q;
-  logic  [PeakCountW-1:0] peak_count_q;
-  logic                   push_fire;
-  logic                   pop_fire;
+  peak_t                peak_fifo_q[PeakDepth];
+  logic  [PeakPtrW-1:0] peak_wr_q;
+  logic  [PeakPtrW-1:0] peak_rd_q;
+  logic                 push_fire;
+  logic                 pop_fire;
 
   assign push_ready = peak_count_q < PeakCountW'(PeakDepth);
   assign push_fire = push_valid && push_ready;
@@ -317,7 +342,10 @@ module cbd_scanner #(
   assign peak_o = peak_fifo_q[peak_rd_q];
   assign peak_event_o = push_fire && !push.marker;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  assign scan_enable_o = scan_enable;
+  assign engine_enable_o = engine_enable;
+
+  always_ff @(posedge clk_scan or negedge rst_ni) begin
     if (!rst_ni) begin
       peak_wr_q    <= '0;
       peak_rd_q    <= '0;
@@ -333,7 +361,7 @@ module cbd_scanner #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_scan) begin
     if (push_fire) begin
       peak_fifo_q[peak_wr_q] <= push;
     end
@@ -396,6 +424,29 @@ module cbd_scanner #(
       {enable_i, cfg_i}
   ))
   else $error("cbd_scanner: unknown settings for a pending frame");
+
+  scan_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !scan_active && !tick_i |->
+                   !start && !late && !peak_valid_o && !engine_enable ##1 !scan_active)
+  else $error("cbd_scanner: frame control works while its active term and the tick are low");
+
+  engine_in_scan_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) engine_enable |-> scan_enable)
+  else $error("cbd_scanner: engine enable outside the scan enable");
+
+  // Only a run with the gates forced open can show a change in a cycle the gate would hold back
+  scan_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_en_i && !scan_enable |=> $stable(
+      {pending_q, busy_q, learn_q, slot_q, peak_count_q, peak_o}
+  ))
+  else $error("cbd_scanner: frame control changed in a cycle with its enable low");
+
+  engine_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_en_i && !engine_enable |=> $stable(
+      {engine_q, ring_req_valid_o, push_valid, frame_event_o}
+  ))
+  else $error("cbd_scanner: engine changed in a cycle with its enable low");
 
   count_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !$isunknown(count_i))

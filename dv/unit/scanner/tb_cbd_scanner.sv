@@ -103,7 +103,9 @@ module tb_cbd_scanner;
       .learning_o      (learning),
       .peak_event_o    (peak_event),
       .frame_event_o   (frame_event),
-      .late_event_o    (late_event)
+      .late_event_o    (late_event),
+      .scan_enable_o   (),
+      .engine_enable_o ()
   );
 
   // STIMULUS
