@@ -28,6 +28,7 @@ module cbd_allocator #(
     // RELEASES FROM THE RECORD UNIT
     input logic                     release_valid_i,
     input logic [cbd_pkg::CtxW-1:0] release_ctx_i,
+    input logic                     last_word_i,      // a record's last word is offered
 
     // SETTINGS OF THE LATEST FRAME TICK
     input logic                              alloc_enable_i,
@@ -44,7 +45,8 @@ module cbd_allocator #(
     output logic    [NumContexts-1:0] busy_o,
     output events_t                   events_o,
     output logic    [   ExpiredW-1:0] expired_count_o,
-    output logic                      quiescent_o
+    output logic                      quiescent_o,
+    output logic                      enable_o          // clock enable of this unit
 );
 
   localparam int unsigned NumSegments = Cfg.num_segments;
@@ -714,6 +716,16 @@ module cbd_allocator #(
   assign expired_count_o = expired_q;
   assign quiescent_o     = (state_q == StIdle) && !token_valid_q && (expiring_q == '0);
 
+  // CLOCK ENABLE
+
+  // The release is the last word taken by the sink, so the offered last word covers it without
+  // the sink's ready port.
+  logic active;
+
+  assign active   = state_q != StIdle || token_valid_q || events_q != '0 || aged_q ||
+      expiring_q != '0;
+  assign enable_o = peak_valid_i || last_word_i || active;
+
   // The sample count within a frame is not used here
   logic unused_inputs;
   assign unused_inputs = ^write_count_i[FrameShift-1:0];
@@ -827,6 +839,16 @@ module cbd_allocator #(
   start_figures_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aged_q |-> state_q != StApply)
   else $error("cbd_allocator: peak applied before the start figures of its frame were formed");
+
+  release_covered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid_i |-> last_word_i)
+  else $error("cbd_allocator: release without an offered last word");
+
+  alloc_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !active && !peak_valid_i && !release_valid_i |->
+                   !token_valid_o && events_o == '0 ##1 !active)
+  else $error("cbd_allocator: work while the active term and every input valid are low");
 
   peak_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

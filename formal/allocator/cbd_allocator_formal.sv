@@ -55,6 +55,7 @@ module cbd_allocator_formal (
       .peak_i         (peak_i),
       .release_valid_i(release_valid_i),
       .release_ctx_i  (release_ctx_i),
+      .last_word_i    (release_valid_i),
       .alloc_enable_i (alloc_enable_i),
       .merge_radius_i (merge_radius_i),
       .guard_i        (guard_i),
@@ -66,7 +67,8 @@ module cbd_allocator_formal (
       .busy_o         (busy),
       .events_o       (events),
       .expired_count_o(expired_count),
-      .quiescent_o    (quiescent)
+      .quiescent_o    (quiescent),
+      .enable_o       ()
   );
 
   // ENVIRONMENT

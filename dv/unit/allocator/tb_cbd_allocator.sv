@@ -278,6 +278,7 @@ module tb_cbd_allocator;
       .peak_i         (peak),
       .release_valid_i(release_valid),
       .release_ctx_i  (release_ctx),
+      .last_word_i    (release_valid),
       .alloc_enable_i (alloc_enable),
       .merge_radius_i (merge_radius),
       .guard_i        (guard),
@@ -289,7 +290,8 @@ module tb_cbd_allocator;
       .busy_o         (busy),
       .events_o       (events),
       .expired_count_o(expired_count),
-      .quiescent_o    (quiescent)
+      .quiescent_o    (quiescent),
+      .enable_o       ()
   );
 
   always #(ClockPeriod / 2) clk = ~clk;
