@@ -1,4 +1,4 @@
-// Clock gate and RAM enable of the job pipeline, off while no burst is in progress.
+// Clock gates of the job pipeline's unit domains and of the allocator, and the idle status.
 
 module cbd_idle_ctrl #(
     parameter cbd_pkg::cfg_t Cfg = cbd_pkg::DefaultCfg
@@ -7,36 +7,124 @@ module cbd_idle_ctrl #(
     input logic rst_ni,
     input logic test_en_i,
 
-    input logic                        init_valid_i,
+    // SCHEDULER TERMS
     input logic [Cfg.num_contexts-1:0] busy_i,
     input logic [Cfg.num_contexts-1:0] in_flight_i,
-    input logic                        record_pending_i,
+    input logic                        init_valid_i,
+    input logic                        retire_i,
+    input logic                        finishing_i,
 
-    output logic pipe_clk_o,
-    output logic pipe_ram_enable_o,
+    // FRONT TERMS
+    input logic job_valid_i,
+    input logic freq_update_i,
+    input logic front_active_i,
+
+    // BACK TERMS
+    input logic front_valid_i,
+    input logic lock_i,
+    input logic back_active_i,
+
+    // FRAME SYNC TERMS
+    input logic back_valid_i,
+    input logic sync_active_i,
+
+    // RECORD UNIT TERMS
+    input logic rec_write_i,
+    input logic sync_init_i,
+    input logic finish_valid_i,
+    input logic record_active_i,
+    input logic record_pending_i,
+
+    // ALLOCATOR, ENABLE FORMED IN THE UNIT
+    input logic alloc_enable_i,
+
+    // GATED CLOCKS
+    output logic sched_clk_o,
+    output logic front_clk_o,
+    output logic back_clk_o,
+    output logic sync_clk_o,
+    output logic record_clk_o,
+    output logic alloc_clk_o,
+
+    // ENABLES, FOR THE CHECKS OF THE TOP LEVEL
+    output logic sched_enable_o,
+    output logic front_enable_o,
+    output logic back_enable_o,
+    output logic sync_enable_o,
+    output logic record_enable_o,
+
     output logic idle_o
 );
 
-  // ENABLE
+  // ENABLES
 
-  // The state that keeps the pipeline awake lives in the gated units and holds still while
-  // their clock is off. The allocator's init valid opens the gate in the same cycle, so the
-  // init handshake itself is clocked and waking costs no cycle.
-  logic active;
-  logic enable;
+  // Every term is a flop or a short function of flops, so an enable settles early in its cycle
+  // and the domain opens in the cycle its work arrives.
+  logic sched_enable;
+  logic front_enable;
+  logic back_enable;
+  logic sync_enable;
+  logic record_enable;
 
-  assign active = |busy_i || |in_flight_i || record_pending_i;
-  assign enable = active || init_valid_i;
+  assign sched_enable  = |busy_i || init_valid_i || retire_i || finishing_i;
+  assign front_enable  = job_valid_i || freq_update_i || front_active_i;
+  assign back_enable   = front_valid_i || lock_i || back_active_i;
+  assign sync_enable   = back_valid_i || sync_active_i;
+  assign record_enable = rec_write_i || sync_init_i || finish_valid_i || record_active_i;
 
-  cbd_clock_gate u_pipe_gate (
+  // GATES
+
+  cbd_clock_gate u_sched_gate (
       .clk_i    (clk_i),
-      .en_i     (enable),
+      .en_i     (sched_enable),
       .test_en_i(test_en_i),
-      .clk_o    (pipe_clk_o)
+      .clk_o    (sched_clk_o)
   );
 
-  assign pipe_ram_enable_o = enable;
-  assign idle_o = !enable;
+  cbd_clock_gate u_front_gate (
+      .clk_i    (clk_i),
+      .en_i     (front_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (front_clk_o)
+  );
+
+  cbd_clock_gate u_back_gate (
+      .clk_i    (clk_i),
+      .en_i     (back_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (back_clk_o)
+  );
+
+  cbd_clock_gate u_sync_gate (
+      .clk_i    (clk_i),
+      .en_i     (sync_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (sync_clk_o)
+  );
+
+  cbd_clock_gate u_record_gate (
+      .clk_i    (clk_i),
+      .en_i     (record_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (record_clk_o)
+  );
+
+  cbd_clock_gate u_alloc_gate (
+      .clk_i    (clk_i),
+      .en_i     (alloc_enable_i),
+      .test_en_i(test_en_i),
+      .clk_o    (alloc_clk_o)
+  );
+
+  assign sched_enable_o = sched_enable;
+  assign front_enable_o = front_enable;
+  assign back_enable_o = back_enable;
+  assign sync_enable_o = sync_enable;
+  assign record_enable_o = record_enable;
+
+  // IDLE STATUS
+
+  assign idle_o = !(|busy_i || |in_flight_i || record_pending_i || init_valid_i);
 
   // ASSERTIONS
 
@@ -44,9 +132,11 @@ module cbd_idle_ctrl #(
   default clocking @(posedge clk_i);
   endclocking
 
-  enable_known_a :
-  assert property (disable iff (!rst_ni) !$isunknown(enable))
-  else $error("cbd_idle_ctrl: pipeline enable is unknown");
+  enables_known_a :
+  assert property (disable iff (!rst_ni) !$isunknown(
+      {sched_enable, front_enable, back_enable, sync_enable, record_enable, alloc_enable_i}
+  ))
+  else $error("cbd_idle_ctrl: a domain enable is unknown");
 `endif
 
 endmodule

@@ -49,6 +49,13 @@ module cbd_top #(
       .rst_no(rst_n)
   );
 
+  // GATE TEST ENABLE
+
+  // Tied low. The testbench forces it high for the runs with every gate open.
+  logic gate_test_en;
+
+  assign gate_test_en = 1'b0;
+
   // SIGNALS
 
   logic [CountW-1:0] write_count;
@@ -73,6 +80,8 @@ module cbd_top #(
   logic scan_learning;
   logic scan_frame_event;
   logic scan_late_event;
+  logic scan_domain_enable;
+  logic engine_domain_enable;
 
   logic                                     scan_enable;
   scan_cfg_t                                scan_cfg;
@@ -88,9 +97,24 @@ module cbd_top #(
   logic [NumContexts-1:0] alloc_busy;
   front_events_t          alloc_events;
   logic [   ExpiredW-1:0] expired_count;
+  logic                   alloc_domain_enable;
+  logic                   alloc_clk;
+  logic                   last_word;
 
-  logic                         pipe_clk;
-  logic                         pipe_ram_enable;
+  logic                         sched_clk;
+  logic                         front_clk;
+  logic                         back_clk;
+  logic                         sync_clk;
+  logic                         record_clk;
+  logic                         sched_enable;
+  logic                         front_enable;
+  logic                         back_enable;
+  logic                         sync_enable;
+  logic                         record_enable;
+  logic                         front_active;
+  logic                         back_active;
+  logic                         sync_active;
+  logic                         record_active;
   logic                         pipe_idle;
   logic [NumContexts-1:0]       sched_busy;
   logic [NumContexts-1:0]       sched_in_flight;
@@ -174,7 +198,7 @@ module cbd_top #(
   ) u_scanner (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .test_en_i       (1'b0),
+      .test_en_i       (gate_test_en),
       .count_i         (write_count),
       .tick_i          (frame_tick),
       .enable_i        (scan_enable),
@@ -190,7 +214,9 @@ module cbd_top #(
       .learning_o      (scan_learning),
       .peak_event_o    (),
       .frame_event_o   (scan_frame_event),
-      .late_event_o    (scan_late_event)
+      .late_event_o    (scan_late_event),
+      .scan_enable_o   (scan_domain_enable),
+      .engine_enable_o (engine_domain_enable)
   );
 
   // CONTEXT ALLOCATOR
@@ -203,7 +229,7 @@ module cbd_top #(
       .burst_cfg_t(burst_cfg_t),
       .events_t   (front_events_t)
   ) u_allocator (
-      .clk_i          (clk_i),
+      .clk_i          (alloc_clk),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .peak_valid_i   (peak_valid),
@@ -211,6 +237,7 @@ module cbd_top #(
       .peak_i         (peak),
       .release_valid_i(release_valid),
       .release_ctx_i  (release_ctx),
+      .last_word_i    (last_word),
       .alloc_enable_i (alloc_enable),
       .merge_radius_i (merge_radius),
       .guard_i        (guard),
@@ -222,24 +249,53 @@ module cbd_top #(
       .busy_o         (alloc_busy),
       .events_o       (alloc_events),
       .expired_count_o(expired_count),
-      .quiescent_o    ()
+      .quiescent_o    (),
+      .enable_o       (alloc_domain_enable)
   );
 
   // IDLE CONTROL
 
+  // The last word of a record is offered from flops of the record unit. The release is that word
+  // taken, so this term opens the allocator without the sink's ready in the enable.
+  assign last_word = m_axis_tvalid_o && m_axis_tlast_o;
+
   cbd_idle_ctrl #(
       .Cfg(Cfg)
   ) u_idle_ctrl (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .test_en_i        (1'b0),
-      .init_valid_i     (init_valid),
-      .busy_i           (sched_busy),
-      .in_flight_i      (sched_in_flight),
-      .record_pending_i (record_pending),
-      .pipe_clk_o       (pipe_clk),
-      .pipe_ram_enable_o(pipe_ram_enable),
-      .idle_o           (pipe_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .test_en_i       (gate_test_en),
+      .busy_i          (sched_busy),
+      .in_flight_i     (sched_in_flight),
+      .init_valid_i    (init_valid),
+      .retire_i        (retire),
+      .finishing_i     (finishing),
+      .job_valid_i     (job_valid),
+      .freq_update_i   (freq_update),
+      .front_active_i  (front_active),
+      .front_valid_i   (front_valid),
+      .lock_i          (lock),
+      .back_active_i   (back_active),
+      .back_valid_i    (back_valid),
+      .sync_active_i   (sync_active),
+      .rec_write_i     (rec_write),
+      .sync_init_i     (sync_init),
+      .finish_valid_i  (finish_valid),
+      .record_active_i (record_active),
+      .record_pending_i(record_pending),
+      .alloc_enable_i  (alloc_domain_enable),
+      .sched_clk_o     (sched_clk),
+      .front_clk_o     (front_clk),
+      .back_clk_o      (back_clk),
+      .sync_clk_o      (sync_clk),
+      .record_clk_o    (record_clk),
+      .alloc_clk_o     (alloc_clk),
+      .sched_enable_o  (sched_enable),
+      .front_enable_o  (front_enable),
+      .back_enable_o   (back_enable),
+      .sync_enable_o   (sync_enable),
+      .record_enable_o (record_enable),
+      .idle_o          (pipe_idle)
   );
 
   // SCHEDULER
@@ -248,7 +304,7 @@ module cbd_top #(
       .Cfg    (Cfg),
       .token_t(token_t)
   ) u_scheduler (
-      .clk_i          (pipe_clk),
+      .clk_i          (sched_clk),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .init_valid_i   (init_valid),
@@ -279,9 +335,8 @@ module cbd_top #(
       .front_beat_t (front_beat_t),
       .freq_update_t(freq_update_t)
   ) u_front (
-      .clk_i             (pipe_clk),
+      .clk_i             (front_clk),
       .rst_ni            (rst_n),
-      .ram_enable_i      (pipe_ram_enable),
       .token_valid_i     (job_valid),
       .token_ready_o     (job_ready),
       .token_i           (job_token),
@@ -294,7 +349,8 @@ module cbd_top #(
       .freq_update_data_i(freq_update_data),
       .beat_valid_o      (front_valid),
       .beat_ready_i      (front_ready),
-      .beat_o            (front_beat)
+      .beat_o            (front_beat),
+      .active_o          (front_active)
   );
 
   // BACK: MATCHED FILTER, TIMING AND CARRIER LOOPS
@@ -309,9 +365,8 @@ module cbd_top #(
       .gains_t      (gains_t),
       .loop_cfg_t   (loop_cfg_t)
   ) u_back (
-      .clk_i             (pipe_clk),
+      .clk_i             (back_clk),
       .rst_ni            (rst_n),
-      .ram_enable_i      (pipe_ram_enable),
       .beat_valid_i      (front_valid),
       .beat_ready_o      (front_ready),
       .beat_i            (front_beat),
@@ -322,7 +377,8 @@ module cbd_top #(
       .freq_update_data_o(freq_update_data),
       .lock_i            (lock),
       .lock_ctx_i        (lock_ctx),
-      .busy_o            ()
+      .busy_o            (),
+      .active_o          (back_active)
   );
 
   // FRAME SYNC
@@ -334,7 +390,7 @@ module cbd_top #(
       .rec_write_t(rec_write_t),
       .header_t   (header_t)
   ) u_frame_sync (
-      .clk_i           (pipe_clk),
+      .clk_i           (sync_clk),
       .rst_ni          (rst_n),
       .beat_valid_i    (back_valid),
       .beat_ready_o    (back_ready),
@@ -352,7 +408,8 @@ module cbd_top #(
       .finish_valid_o  (finish_valid),
       .finish_ready_i  (finish_ready),
       .finish_o        (finish),
-      .busy_o          ()
+      .busy_o          (),
+      .active_o        (sync_active)
   );
 
   // RECORD UNIT
@@ -362,7 +419,7 @@ module cbd_top #(
       .rec_write_t(rec_write_t),
       .header_t   (header_t)
   ) u_record_out (
-      .clk_i           (pipe_clk),
+      .clk_i           (record_clk),
       .rst_ni          (rst_n),
       .write_i         (rec_write),
       .write_data_i    (rec_write_data),
@@ -382,7 +439,8 @@ module cbd_top #(
       .record_status_o (record_status),
       .record_slip_o   (record_slip),
       .record_catchup_o(record_catchup),
-      .busy_o          (record_pending)
+      .busy_o          (record_pending),
+      .active_o        (record_active)
   );
 
   // REGISTERS
@@ -454,6 +512,140 @@ module cbd_top #(
   no_release_of_free_a :
   assert property (disable iff (!rst_n) release_valid |-> alloc_busy[release_ctx])
   else $error("cbd_top: release of a context that is not busy");
+
+  // DOMAIN CHECKS
+
+  pipeline_closed_idle_a :
+  assert property (disable iff (!rst_n)
+      sched_busy == '0 && !init_valid && !retire && !finishing && !release_valid |->
+      !sched_enable && !front_enable && !back_enable && !sync_enable && !record_enable)
+  else $error("cbd_top: a pipeline domain is open with no context busy");
+
+  init_clocked_a :
+  assert property (disable iff (!rst_n) init_valid |-> alloc_domain_enable && sched_enable)
+  else $error("cbd_top: init token offered with its sender or receiver closed");
+
+  job_clocked_a :
+  assert property (disable iff (!rst_n) job_valid |-> sched_enable && front_enable)
+  else $error("cbd_top: job token offered with its sender or receiver closed");
+
+  fetch_clocked_a :
+  assert property (disable iff (!rst_n) fetch_req_valid || fetch_rsp_valid |-> front_enable)
+  else $error("cbd_top: ring fetch traffic with the front closed");
+
+  scan_read_clocked_a :
+  assert property (disable iff (!rst_n) scan_req_valid || scan_rsp_valid |-> engine_domain_enable)
+  else $error("cbd_top: ring scan traffic with the scanner engine closed");
+
+  front_beat_clocked_a :
+  assert property (disable iff (!rst_n) front_valid |-> front_enable && back_enable)
+  else $error("cbd_top: front beat offered with its sender or receiver closed");
+
+  freq_update_clocked_a :
+  assert property (disable iff (!rst_n) freq_update |-> back_enable && front_enable)
+  else $error("cbd_top: DDS update with its sender or receiver closed");
+
+  back_beat_clocked_a :
+  assert property (disable iff (!rst_n) back_valid |-> back_enable && sync_enable)
+  else $error("cbd_top: back beat offered with its sender or receiver closed");
+
+  lock_clocked_a :
+  assert property (disable iff (!rst_n) lock |-> sync_enable && back_enable)
+  else $error("cbd_top: lock pulse with its sender or receiver closed");
+
+  retire_clocked_a :
+  assert property (disable iff (!rst_n) retire |-> sync_enable && sched_enable)
+  else $error("cbd_top: retire pulse with its sender or receiver closed");
+
+  finishing_clocked_a :
+  assert property (disable iff (!rst_n) finishing |-> sync_enable && sched_enable)
+  else $error("cbd_top: finishing pulse with its sender or receiver closed");
+
+  rec_write_clocked_a :
+  assert property (disable iff (!rst_n) rec_write |-> sync_enable && record_enable)
+  else $error("cbd_top: soft-value write with its sender or receiver closed");
+
+  sync_init_clocked_a :
+  assert property (disable iff (!rst_n) sync_init |-> sync_enable && record_enable)
+  else $error("cbd_top: init pulse to the record unit with its sender or receiver closed");
+
+  finish_clocked_a :
+  assert property (disable iff (!rst_n) finish_valid |-> sync_enable && record_enable)
+  else $error("cbd_top: finish offered with its sender or receiver closed");
+
+  release_clocked_a :
+  assert property (disable iff (!rst_n)
+      release_valid |-> record_enable && alloc_domain_enable && sched_enable)
+  else $error("cbd_top: release with the record unit, allocator or scheduler closed");
+
+  peak_clocked_a :
+  assert property (disable iff (!rst_n) peak_valid |-> scan_domain_enable && alloc_domain_enable)
+  else $error("cbd_top: peak offered with its sender or receiver closed");
+
+  tick_clocked_a :
+  assert property (disable iff (!rst_n) frame_tick |-> scan_domain_enable)
+  else $error("cbd_top: frame tick with the scanner's frame control closed");
+
+  alloc_events_clocked_a :
+  assert property (disable iff (!rst_n) alloc_events != '0 || expired_count != '0 |->
+                   alloc_domain_enable)
+  else $error("cbd_top: allocator event with the allocator closed");
+
+  scan_events_clocked_a :
+  assert property (disable iff (!rst_n)
+      (scan_frame_event |-> engine_domain_enable) and (scan_late_event |-> scan_domain_enable))
+  else $error("cbd_top: scanner event with its domain closed");
+
+  slip_clocked_a :
+  assert property (disable iff (!rst_n) back_events.slip |-> record_enable)
+  else $error("cbd_top: slip event with the record unit closed");
+
+  record_event_clocked_a :
+  assert property (disable iff (!rst_n) record_event |-> record_enable)
+  else $error("cbd_top: record event with the record unit closed");
+
+  // Not disabled by the reset, which it checks
+  reset_closed_a :
+  assert property (!rst_n |-> !sched_enable && !front_enable && !back_enable && !sync_enable &&
+                   !record_enable && !alloc_domain_enable && !scan_domain_enable &&
+                   !engine_domain_enable)
+  else $error("cbd_top: a domain enable is high in reset");
+
+  // Only a run with the gates forced open can show a unit change in a cycle its gate would hold
+  // back, so these checks pass trivially in every other run.
+  sched_hold_a :
+  assert property (disable iff (!rst_n) gate_test_en && !sched_enable |=>
+                   $stable({job_valid, job_token, sched_busy, sched_in_flight, sched_live,
+                            init_ready}))
+  else $error("cbd_top: scheduler changed in a cycle with its enable low");
+
+  front_hold_a :
+  assert property (disable iff (!rst_n) gate_test_en && !front_enable |=>
+                   $stable({front_valid, front_beat, fetch_req_valid, job_ready, front_active}))
+  else $error("cbd_top: front changed in a cycle with its enable low");
+
+  back_hold_a :
+  assert property (disable iff (!rst_n) gate_test_en && !back_enable |=>
+                   $stable({back_valid, back_beat, freq_update, back_active}))
+  else $error("cbd_top: back changed in a cycle with its enable low");
+
+  sync_hold_a :
+  assert property (disable iff (!rst_n) gate_test_en && !sync_enable |=>
+                   $stable({lock, retire, finishing, sync_init, rec_write, finish_valid, finish,
+                            back_ready, sync_active}))
+  else $error("cbd_top: frame sync changed in a cycle with its enable low");
+
+  record_hold_a :
+  assert property (disable iff (!rst_n) gate_test_en && !record_enable |=>
+                   $stable({m_axis_tvalid_o, m_axis_tdata_o, m_axis_tlast_o, finish_ready,
+                            record_pending, record_active}))
+  else $error("cbd_top: record unit changed in a cycle with its enable low");
+
+  alloc_hold_a :
+  assert property (disable iff (!rst_n) gate_test_en && !alloc_domain_enable |=>
+                   $stable({init_valid, init_token, alloc_busy, alloc_events, expired_count,
+                            peak_ready}))
+  else $error("cbd_top: allocator changed in a cycle with its enable low");
 `endif
 
 endmodule

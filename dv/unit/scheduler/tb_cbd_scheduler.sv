@@ -1,4 +1,4 @@
-// Self-checking testbench of the scheduler with the front and the idle control on a gated clock.
+// Self-checking testbench of the scheduler with the front and the idle control on gated clocks.
 
 module tb_cbd_scheduler;
 
@@ -22,8 +22,9 @@ module tb_cbd_scheduler;
 
   // DEVICES UNDER TEST
 
-  logic pipe_clk;
-  logic pipe_ram_enable;
+  logic sched_clk;
+  logic front_clk;
+  logic front_active;
   logic idle;
   logic init_valid;
   logic init_ready;
@@ -53,20 +54,44 @@ module tb_cbd_scheduler;
   longint unsigned write_count = 0;
 
   cbd_idle_ctrl u_idle (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .test_en_i        (1'b0),
-      .init_valid_i     (init_valid),
-      .busy_i           (busy),
-      .in_flight_i      (in_flight),
-      .record_pending_i (record_pending),
-      .pipe_clk_o       (pipe_clk),
-      .pipe_ram_enable_o(pipe_ram_enable),
-      .idle_o           (idle)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .test_en_i       (1'b0),
+      .busy_i          (busy),
+      .in_flight_i     (in_flight),
+      .init_valid_i    (init_valid),
+      .retire_i        (retire),
+      .finishing_i     (finishing),
+      .job_valid_i     (token_valid),
+      .freq_update_i   (1'b0),
+      .front_active_i  (front_active),
+      .front_valid_i   (beat_valid),
+      .lock_i          (1'b0),
+      .back_active_i   (1'b0),
+      .back_valid_i    (1'b0),
+      .sync_active_i   (1'b0),
+      .rec_write_i     (1'b0),
+      .sync_init_i     (1'b0),
+      .finish_valid_i  (1'b0),
+      .record_active_i (1'b0),
+      .record_pending_i(record_pending),
+      .alloc_enable_i  (1'b0),
+      .sched_clk_o     (sched_clk),
+      .front_clk_o     (front_clk),
+      .back_clk_o      (),
+      .sync_clk_o      (),
+      .record_clk_o    (),
+      .alloc_clk_o     (),
+      .sched_enable_o  (),
+      .front_enable_o  (),
+      .back_enable_o   (),
+      .sync_enable_o   (),
+      .record_enable_o (),
+      .idle_o          (idle)
   );
 
   cbd_scheduler u_scheduler (
-      .clk_i          (pipe_clk),
+      .clk_i          (sched_clk),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .init_valid_i   (init_valid),
@@ -88,9 +113,8 @@ module tb_cbd_scheduler;
   );
 
   cbd_front u_front (
-      .clk_i             (pipe_clk),
+      .clk_i             (front_clk),
       .rst_ni            (rst_n),
-      .ram_enable_i      (pipe_ram_enable),
       .token_valid_i     (token_valid),
       .token_ready_o     (token_ready),
       .token_i           (token),
@@ -103,7 +127,8 @@ module tb_cbd_scheduler;
       .freq_update_data_i('0),
       .beat_valid_o      (beat_valid),
       .beat_ready_i      (beat_ready),
-      .beat_o            (beat)
+      .beat_o            (beat),
+      .active_o          (front_active)
   );
 
   // BOOKKEEPING
@@ -196,6 +221,7 @@ module tb_cbd_scheduler;
   bit was_gated = 1'b0;
   logic init_valid_before = 1'b0;
   bit expect_awake = 1'b0;
+  bit expect_idle = 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -465,10 +491,12 @@ module tb_cbd_scheduler;
             ));
       end
 
-      // Activity that must keep the pipeline clock running in this cycle
-      expect_awake = init_valid || record_pending;
+      // Activity that must keep the scheduler clock running in this cycle, and the idle status
+      expect_awake = init_valid || retire || finishing;
+      expect_idle = !(init_valid || record_pending);
       for (int c = 0; c < Contexts; c++) begin
-        expect_awake = expect_awake || model[c].busy || model[c].in_flight;
+        expect_awake = expect_awake || model[c].busy;
+        expect_idle = expect_idle && !model[c].busy && !model[c].in_flight;
       end
       if (init_valid && !init_valid_before && was_gated) begin
         waking = 1'b1;
@@ -584,38 +612,50 @@ module tb_cbd_scheduler;
 
   // CLOCK GATING
 
-  // Every handshake of the pipeline must fall on an edge of its clock, and the clock must stop
-  // whenever no context is busy, nothing is in flight, no record is pending and no init waits.
-  bit   pipe_edge = 1'b0;
-  bit   handshake = 1'b0;
-  logic ram_enable_at_edge;
+  // Every handshake must fall on an edge of the clock of each unit it touches. The scheduler
+  // clock must run exactly while a context is busy or an init, retire or finishing pulse is
+  // offered, and the front clock whenever the front holds or is offered work.
+  bit   sched_edge = 1'b0;
+  bit   front_edge = 1'b0;
+  bit   sched_handshake = 1'b0;
+  bit   front_handshake = 1'b0;
+  bit   front_expected = 1'b0;
   logic idle_at_edge;
 
-  always @(posedge pipe_clk) pipe_edge = 1'b1;
+  always @(posedge sched_clk) sched_edge = 1'b1;
+  always @(posedge front_clk) front_edge = 1'b1;
 
   always @(posedge clk) begin
-    handshake = (init_valid && init_ready) || (token_valid && token_ready) ||
-        (ring_req_valid && ring_req_ready) || ring_rsp_valid || (beat_valid && beat_ready) ||
-        retire || finishing || release_pulse;
-    ram_enable_at_edge = pipe_ram_enable;
+    sched_handshake = (init_valid && init_ready) || (token_valid && token_ready) || retire ||
+        finishing || release_pulse;
+    front_handshake = (token_valid && token_ready) || (ring_req_valid && ring_req_ready) ||
+        ring_rsp_valid || (beat_valid && beat_ready);
+    front_expected = token_valid || front_active;
     idle_at_edge = idle;
   end
 
   always @(negedge clk) begin
     if (rst_n) begin
-      check(!handshake || pipe_edge, "pipeline handshake without a clock edge");
-      check(pipe_edge == expect_awake, $sformatf(
-            "pipeline clock %0s while the pipeline is %0s",
-            pipe_edge ? "running" : "gated",
+      check(!sched_handshake || sched_edge, "scheduler handshake without a clock edge");
+      check(!front_handshake || front_edge, "front handshake without a clock edge");
+      check(sched_edge == expect_awake, $sformatf(
+            "scheduler clock %0s while the scheduler is %0s",
+            sched_edge ? "running" : "gated",
             expect_awake ? "active" : "idle"
             ));
-      check(ram_enable_at_edge == expect_awake && idle_at_edge == !expect_awake,
-            "RAM enable or idle flag disagrees with the clock");
-      if (!pipe_edge) gated_cycles++;
-      was_gated = !pipe_edge;
+      check(front_edge == front_expected, $sformatf(
+            "front clock %0s while the front is %0s",
+            front_edge ? "running" : "gated",
+            front_expected ? "active" : "idle"
+            ));
+      check(idle_at_edge == expect_idle, "idle flag disagrees with the model");
+      if (!sched_edge) gated_cycles++;
+      was_gated = !sched_edge;
     end
-    pipe_edge = 1'b0;
-    handshake = 1'b0;
+    sched_edge = 1'b0;
+    front_edge = 1'b0;
+    sched_handshake = 1'b0;
+    front_handshake = 1'b0;
   end
 
   // STIMULUS
