@@ -489,6 +489,11 @@ module cbd_scheduler #(
   assert property (release_i |-> busy_q[release_ctx_i])
   else $error("cbd_scheduler: release of idle context %0d", release_ctx_i);
 
+  sched_quiet_a :
+  assert property (busy_q == '0 && !init_valid_i && !retire_i && !finishing_i && !release_i |->
+                   !token_valid_o && !pending_valid_q ##1 busy_q == '0)
+  else $error("cbd_scheduler: work with no context busy and no init, retire or finishing pulse");
+
   for (genvar c = 0; c < Contexts; c++) begin : g_grant_bound
     grant_within_a :
     assert property (wait_q[c] < Contexts)
