@@ -611,6 +611,26 @@ module cbd_top #(
                    !engine_domain_enable)
   else $error("cbd_top: a domain enable is high in reset");
 
+  // Cases of the gating that the tests should reach
+  init_after_last_release_c :
+  cover property (disable iff (!rst_n)
+      release_valid && $onehot(sched_busy) && sched_busy[release_ctx] ##1 init_valid);
+
+  release_with_finish_queued_c :
+  cover property (disable iff (!rst_n) release_valid && finish_valid);
+
+  finish_refused_c :
+  cover property (disable iff (!rst_n) finish_valid && !finish_ready);
+
+  freq_update_to_idle_front_c :
+  cover property (disable iff (!rst_n) freq_update && !front_active);
+
+  lock_to_idle_back_c :
+  cover property (disable iff (!rst_n) lock && !back_active);
+
+  reset_while_sending_c :
+  cover property (m_axis_tvalid_o ##1 !rst_n);
+
   // Only a run with the gates forced open can show a unit change in a cycle its gate would hold
   // back, so these checks pass trivially in every other run.
   sched_hold_a :
