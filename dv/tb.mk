@@ -13,7 +13,7 @@ TB_SIM_ARGS = -f $(RTL_LIST) $(TB_INCLUDES) $(TB_SOURCES) $(TB_C) --top $(TB_TOP
 # Tests in make test, and known issues
 TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burst noise \
 	backpressure oqpsk-timing drop nominal capacity capacity-close adjacent-bins ring-wrap band-edge \
-	stop-early stall-ring reset-idle
+	stop-early stall-ring reset-idle wake
 
 TB_KNOWN_ISSUES :=
 
@@ -29,6 +29,26 @@ endef
 $(foreach test,$(TB_TESTS) $(TB_KNOWN_ISSUES),$(eval $(call tb_test_rule,$(test))))
 
 TESTS += $(addprefix test-top-,$(TB_TESTS))
+
+# The same tests with every clock gate forced open. Each must match the model and send exactly the
+# records of its gated run, which it reads from that run's log.
+TB_OPEN_TESTS := capacity noise
+TB_DIGEST = grep -o "record digest [0-9a-f]* over [0-9]* records"
+
+define tb_open_rule
+.PHONY: test-top-$(1)-open
+test-top-$(1)-open: test-top-$(1)
+	@mkdir -p $$(TB_OUT)
+	$$(SIM_RUN) $$(TB_SIM_ARGS) +TEST=$(subst -,_,$(1)) +SEED_NAME=top_$(subst -,_,$(1)) +GATES_OPEN \
+		2>&1 | tee $$(TB_OUT)/$(1)-open.log
+	gated="$$$$($$(TB_DIGEST) $$(TB_OUT)/$(1).log)"; open="$$$$($$(TB_DIGEST) $$(TB_OUT)/$(1)-open.log)"; \
+	test -n "$$$$gated" && test "$$$$gated" = "$$$$open" || \
+		{ echo "test-top-$(1)-open: records differ from the gated run ($$$$open, gated $$$$gated)"; exit 1; }
+endef
+
+$(foreach test,$(TB_OPEN_TESTS),$(eval $(call tb_open_rule,$(test))))
+
+TESTS += $(addprefix test-top-,$(addsuffix -open,$(TB_OPEN_TESTS)))
 
 # Reduced builds, each against the model reset with the same options
 TB_BUILD_TESTS := modes-4800 moderate

@@ -213,9 +213,95 @@ module tb_cbd_top;
   longint unsigned release_cycle[32];
   bit busy_check_on = 1'b1;
 
+  // With sink_hold_last set, the last word of a record waits for the cycle in which the
+  // allocator loads an init token, so the release and the next init token meet the scheduler in
+  // consecutive cycles.
+  bit sink_hold_last;
+
   always @(negedge clk) begin : sink
     m_axis_tready = !sink_stall && (sink_random.range(999) < sink_ready_permille);
+    if (sink_hold_last && m_axis_tvalid && m_axis_tlast) m_axis_tready = u_dut.u_allocator.token_load;
   end
+
+  // CLOCK DOMAINS
+
+  // Cycles in which each domain's clock enable is high, counted from the last clear
+  localparam int Domains = 8;
+  localparam string DomainNames[Domains] = '{
+      "sched", "front", "back", "sync", "record", "scan", "engine", "alloc"
+  };
+  localparam int PipelineDomains = 5;  // the first five, which only a busy context opens
+
+  logic [Domains-1:0] domain_enables;
+  longint unsigned domain_cycles[Domains];
+  longint unsigned domain_window;
+  longint unsigned busy_cycles;  // cycles with a context busy in the scheduler, same window
+  bit gates_open;  // every gate forced open from the testbench
+  int unsigned wakes;  // init tokens in the cycle after the last release
+
+  assign domain_enables = {
+    u_dut.alloc_domain_enable,
+    u_dut.engine_domain_enable,
+    u_dut.scan_domain_enable,
+    u_dut.record_enable,
+    u_dut.sync_enable,
+    u_dut.back_enable,
+    u_dut.front_enable,
+    u_dut.sched_enable
+  };
+
+  always @(posedge clk) begin : domain_count
+    if (rst_n) begin
+      domain_window++;
+      for (int d = 0; d < Domains; d++) if (domain_enables[d]) domain_cycles[d]++;
+      if (u_dut.sched_busy != '0) busy_cycles++;
+    end
+  end
+
+  // An init token offered in the cycle after the release of the last busy context
+  logic release_last_q;
+
+  always @(posedge clk) begin : wake_monitor
+    if (rst_n && release_last_q && u_dut.init_valid && u_dut.sched_busy == '0) begin
+      wakes++;
+      if (!u_dut.sched_enable) tb_error("init token after the last release with the scheduler closed");
+      if (!u_dut.init_ready) tb_error("init token after the last release not taken at once");
+      tb_info($sformatf("init token for context %0d in the cycle after the last release",
+                        u_dut.init_token.ctx));
+    end
+    release_last_q <= rst_n && u_dut.release_valid &&
+        u_dut.sched_busy == (32'(1) << u_dut.release_ctx);
+  end
+
+  function automatic void clear_domain_counts();
+    foreach (domain_cycles[d]) domain_cycles[d] = 0;
+    domain_window = 0;
+    busy_cycles = 0;
+  endfunction
+
+  function automatic void report_domains(string when);
+    string line = "";
+    for (int d = 0; d < Domains; d++)
+      line = {line, $sformatf(" %s %0d (%.2f%%)", DomainNames[d], domain_cycles[d],
+                              100.0 * real'(domain_cycles[d]) / real'(domain_window))};
+    tb_info($sformatf("enabled cycles %s, of %0d, %0d with a context busy:%s", when, domain_window,
+                      busy_cycles, line));
+  endfunction
+
+  // With no context busy in the window, the pipeline domains must stay closed, and the scanner
+  // and allocator domains must be closed in some cycles
+  function automatic void check_domains_idle(string when);
+    report_domains(when);
+    if (gates_open) return;
+    if (busy_cycles != 0) tb_error($sformatf("%s: a context was busy in %0d cycles", when, busy_cycles));
+    for (int d = 0; d < PipelineDomains; d++)
+      if (domain_cycles[d] != 0)
+        tb_error($sformatf("%s: domain %s open in %0d cycles with no context busy", when,
+                           DomainNames[d], domain_cycles[d]));
+    for (int d = PipelineDomains; d < Domains; d++)
+      if (domain_cycles[d] >= domain_window)
+        tb_error($sformatf("%s: domain %s open in every cycle", when, DomainNames[d]));
+  endfunction
 
   // RECORD CHECKS
 
@@ -1028,8 +1114,17 @@ module tb_cbd_top;
     reg_read(addr, value);
   endtask
 
+  // Every word of every record in the order sent, for the comparison of two runs
+  function automatic void record_digest();
+    longint unsigned digest = 0;
+    foreach (dut_records[r])
+      foreach (dut_records[r].words[w]) digest = digest * 1_000_003 + dut_records[r].words[w];
+    tb_info($sformatf("record digest %016h over %0d records", digest, dut_records.size()));
+  endfunction
+
   task automatic finish_test();
     quiesce();
+    report_domains("over the test");
     tb_info($sformatf(
             "test %s: %0d cycles, %0d samples, %0d records, %0d matched with the model, %0d model records cut by reset, worst catch-up %0d (bound %0d), %0d payload bit errors, %0d errors",
             test_name,
@@ -1045,6 +1140,7 @@ module tb_cbd_top;
             ));
     if (records_matched == 0 && dut_records.size() == 0 && expect_records)
       tb_error("no record was sent");
+    record_digest();
     if (errors != 0) $fatal(1, "tb_cbd_top: %s: FAILED with %0d errors", test_name, errors);
     $display("tb_cbd_top: %s: PASSED", test_name);
     $finish;
@@ -1063,6 +1159,11 @@ module tb_cbd_top;
     if (BuildEsn0) $fatal(1, "tb_cbd_top: CBD_NO_ESN0 is defined but the configuration has Es/N0");
 `endif
     tb_info($sformatf("build with QPSK %b, with Es/N0 %b", BuildQpsk, BuildEsn0));
+    if ($test$plusargs("GATES_OPEN")) begin
+      gates_open = 1'b1;
+      force u_dut.gate_test_en = 1'b1;
+      tb_info("every clock gate forced open");
+    end
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     test_random = new(test_name);
     source_random = new({test_name, "_source"});

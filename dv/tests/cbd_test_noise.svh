@@ -42,6 +42,13 @@ task automatic test_noise(string seed_name);
             0.0, 360.0)
     ));
   end
+
+  // No context is busy before the first burst, so only the scanner and the allocator may open
+  wait_samples(256);
+  clear_domain_counts();
+  wait_samples(2900);
+  check_domains_idle("before the first burst");
+
   wait_samples(latest_burst_end() + 3000);
   quiesce();
 
