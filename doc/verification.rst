@@ -180,6 +180,15 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-random-start``
      - every flop and RAM of the block starts from random two-state values, then the modes test at 4,800 baud
      - ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` low through reset, every register at its reset value, first records word for word and equal to the transmitted bits
+   * - ``test-top-noise`` (clock domains)
+     - enabled cycles of every clock domain from sample 256 to sample 2,900 of the noise test, before the first burst, and over the whole test
+     - ``sched``, ``front``, ``back``, ``sync`` and ``record`` never enabled with no context busy, ``scan``, ``engine`` and ``alloc`` closed in some cycles, every count in the log
+   * - ``test-top-wake``
+     - two BPSK bursts at 4,800 baud, the sink holding the first record's last word until the allocator loads the second burst's init token, so the token is offered in the cycle after the last busy context is released
+     - scheduler enabled and the token taken in that cycle, records word for word
+   * - ``test-top-capacity-open``, ``test-top-noise-open``
+     - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
+     - records word for word against the model and equal to those of the gated run (the record digest of both logs)
    * - ``test-top-no-qpsk-*``, ``test-top-no-esn0-*``
      - the modes test at 4,800 baud and the moderate test (both rates) in the builds with ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``, against the model reset with the same options
      - ``BUILD`` value, segments written with QPSK modes read back as BPSK and take BPSK bursts, Es/N0 field zero
