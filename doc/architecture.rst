@@ -512,9 +512,14 @@ Each context owns a 2,048-entry region of the record SRAM, one byte per symbol (
 Idle control
 ------------
 
-The RTL today has two clock gates. ``cbd_idle_ctrl`` holds one gate for the whole job pipeline (scheduler, front, back, frame sync and record unit). Its enable is high while the scheduler holds a busy context or a token in flight, while the record unit holds a finish or a record, or while the allocator offers an init token, and the same level (``pipe_ram_enable``) is ANDed into the RAM enables of the front, the back and the matched filter. The scanner gates its FFT and bin pass with a gate of its own (enable ``busy_q || start``) and keeps its frame control and peak FIFO on ``clk_i``. The ring, the allocator and the register file run on ``clk_i``, and ``cbd_top`` ties ``test_en_i`` of both gates low. The split into unit domains and register banks below is specified but not yet built.
+The unit domains, the RAM enables, the wake-up terms and the domain assertions below are built. ``cbd_idle_ctrl`` holds the gates of the ``sched``, ``front``, ``back``, ``sync``, ``record`` and ``alloc`` domains, and the scanner holds the gates of ``scan`` and ``engine``. The register banks are specified but not yet built, so every bank is still clocked with its unit's domain, and the ring and the register file run on ``clk_i``.
 
-With that gating ``make power`` puts the empty band at 29.2% of the 32-burst load (38.1 mW against 130.4 mW at the typical corner), where the limit is 20%. The allocator (23.2 mW, most of its flops being the tone table) and the register file (6.5 mW) draw it on the free-running clock. The scanner adds 7.9 mW, because the noise test runs near the scanner rate, where the engine works half of the time. At the nominal rate the scanner draws 2.3 mW and the empty band 25.0% of the load.
+With the unit domains ``make power`` puts the empty band at 27.2% of the 32-burst load (14.2 mW against 52.1 mW at the typical corner), where the limit is 20%. The gating lowered both figures, from 38.1 mW and 130.4 mW with the single pipeline gate, because the allocator and the job pipeline now run only on their own work in the load as well. Two units draw nearly all of the empty band:
+
+- the register file (6.5 mW), which runs on ``clk_i`` until its banks are gated;
+- the scanner (7.2 mW), because the noise test runs near the scanner rate, where the engine works about half of the time.
+
+At the nominal rate the scanner draws 0.7 mW and the empty band 14.7% of the load.
 
 A single burst at the live edge needs one job of about 700 cycles every 64 samples, that is every 53,333 cycles at the nominal rate, and the scanner works about 5,700 of every 106,667 cycles. We therefore gate each unit by its own work and each register bank by its own writes, not the whole pipeline by the busy set.
 
@@ -534,7 +539,7 @@ Domain         Flops                                       Enable
                ``cbd_timing``, ``cbd_carrier``
 ``sync``       ``cbd_frame_sync``, ``cbd_esn0``            ``back_valid``, ``sync_active``
 ``record``     ``cbd_record_out``                          ``rec_write``, ``sync_init``, ``finish_valid``, ``record_active``
-``scan``       ``cbd_scanner`` frame control, peak FIFO    ``tick_i``, ``scan_active``
+``scan``       ``cbd_scanner`` frame control, peak FIFO    ``tick_near``, ``scan_active``
 ``engine``     FFT and bin pass of the scanner             ``start``, ``busy_q`` (as built)
 ``alloc``      ``cbd_allocator`` control                   ``peak_valid``, ``last_word``, ``alloc_active``
 =============  ==========================================  ================================================================
@@ -546,17 +551,19 @@ The active terms are:
 ==================  =========================================================================================================
 Signal              High when
 ==================  =========================================================================================================
-``front_active``    ``slot_used_q != 0`` or ``request_count_q != 0`` or ``queue_count_q != 0``, or the lane is not idle, or ``update_q`` or ``add_q``
-``back_active``     ``st_q != StIdle`` or ``out_valid_q`` or ``freq_we_q`` (``cbd_carrier``), or the matched filter, the estimator, the CORDIC or the divider is busy
-``sync_active``     ``state_q != StIdle`` or the Es/N0 engine is busy, or any of ``lock_q``, ``slip_q``, ``retire_q``, ``finishing_q``, ``init_q``, ``rec_write_q``
-``record_active``   ``send_state_q != SendIdle`` or ``order_count_q != 0`` or ``row1_pending_q`` or ``flush_q`` or ``out_count_q != 0``
+``front_active``    ``slot_used_q != 0`` or ``request_count_q != 0`` or ``queue_count_q != 0``, or the lane is not idle (a state other than ``LaneIdle`` or a valid flag in its B, M, C or R stage), or ``update_q`` or ``add_q``
+``back_active``     ``st_q != StIdle`` or ``out_valid_q`` or ``freq_we_q`` (``cbd_carrier_estimate``) or the matched filter is busy
+``sync_active``     ``state_q != StIdle`` or the Es/N0 engine is busy, or any of ``lock_q``, ``retire_q``, ``finishing_q``, ``init_q``, ``rec_write_q``
+``record_active``   ``send_state_q != SendIdle`` or ``order_count_q != 0`` or ``row1_pending_q`` or ``flush_q`` or ``item_valid_q`` or ``out_count_q != 0``
 ``scan_active``     ``pending_q`` or ``busy_q`` or ``peak_count_q != 0``
-``alloc_active``    ``state_q != StIdle`` or ``token_valid_q`` or ``events_q != 0``
+``alloc_active``    ``state_q != StIdle`` or ``token_valid_q`` or ``events_q != 0`` or ``aged_q`` or ``expiring_q != 0``
 ==================  =========================================================================================================
+
+The estimator, the CORDIC and the divider of the back only run while ``st_q`` is in a job state (``back_quiet_a`` checks it), so they need no term of their own. ``item_valid_q`` holds a record word between its RAM read and the output queue. ``aged_q`` and ``expiring_q`` are set at the edge that ends ``StAge``, when the state is already back in ``StIdle``, and the next edge must form the start figures and the expired count from them.
 
 The finish valid of frame sync is the state ``StFinish``, so ``state_q != StIdle`` keeps frame sync open while a finish waits. It can wait, because the record unit drops ``finish_ready_o`` in the cycle after it takes a fresh finish, while ``row1_pending_q`` writes the second header row. ``flush_q`` writes a completed word to the record RAM in the cycle after the fourth soft value of that word, when frame sync may have sent nothing more.
 
-The scanner has one ``busy_q``, a flop of its frame control in the ``scan`` domain. The engine enable reads it, and it is covered by the scan enable, because ``start`` needs ``pending_q``. The scanner's ``tick_i`` is ``scan_tick_q`` of ``cbd_top``, a flop.
+The scanner has one ``busy_q``, a flop of its frame control in the ``scan`` domain. The engine enable reads it, and it is covered by the scan enable, because ``start`` needs ``pending_q``. The scanner's ``tick_i`` is the ring's ``frame_tick``, which has ``s_axis_tvalid_i`` in its cone. The scan enable takes ``tick_near`` in its place, which is high while the write count is 124 to 127 modulo 128. It covers the tick (count 127), and it also clocks the two cycles before the tick, in which the frame control forms the frame number of the tick from the count (``frame_low_q``, ``count_frame_q``). At the nominal rate the term holds the domain open for about 3% of the cycles.
 
 A token in flight is always covered. Between two units it is a valid that opens the receiver, and a valid held against a low ready keeps the sender's active term high. Inside a unit it is an accepted token in the active term. A record write or an init pulse from frame sync opens the record unit in the cycle of the pulse, and a record in the queue or on ``m_axis`` keeps it open until the cycle in which the last word is accepted. A sender of a pulse stays open for the cycle after it, because its pulse register must return to zero on a clocked edge.
 
@@ -577,15 +584,14 @@ Event                        Sender              Kind                           
                                                                                           ``CNT_TONE_FULL``, ``CNT_EXPIRED``, ``IRQ_STATUS[0]``
 ``frame_event_o``            ``cbd_scanner``     combinational, from the engine state     ``CNT_FRAMES``
 ``late_event_o``             ``cbd_scanner``     combinational, from frame control        ``CNT_SCAN_LATE``, ``IRQ_STATUS[3]``
-``slip_q``                   ``cbd_frame_sync``  register, one cycle                      ``CNT_SLIP``
 ``record_o``                 ``cbd_record_out``  combinational, from ``m_axis_tready_i``  ``CNT_REC_OK``, ``CNT_REC_LOST``, ``CNT_REC_NOUW``,
-                                                                                          ``CNT_REC_OVR``, ``WORST_CATCHUP``,
+                                                                                          ``CNT_REC_OVR``, ``CNT_SLIP``, ``WORST_CATCHUP``,
                                                                                           ``IRQ_STATUS[1]``, ``IRQ_STATUS[2]``
 ===========================  ==================  =======================================  =====================================================
 
-``events_q`` holds the allocator's peak, detection, merge, out-of-band, drop, ignored, tone-full and expired events, and ``expired_q`` the number of entries that expired. ``frame_event_o`` is the bin pass in its ``BinsDone`` state, ``late_event_o`` is ``tick_i && pending_q && !start``, and ``record_o`` is the acceptance of a record's last word. The status and catch-up of a record event come from ``header_q`` and ``catchup_q``, which hold for the whole record. ``expired_q`` is nonzero only together with ``events_q.expired``. The scanner's ``peak_event_o`` is not used, and ``CNT_PEAKS`` counts the allocator's peak event.
+``events_q`` holds the allocator's peak, detection, merge, out-of-band, drop, ignored, tone-full and expired events, and ``expired_q`` the number of entries that expired. ``frame_event_o`` is the bin pass in its ``BinsDone`` state, ``late_event_o`` is ``tick_i && pending_q && !start``, and ``record_o`` is the acceptance of a record's last word. The slip event is ``record_o`` of a record whose header counts a slip (``record_slip_o``). The status and catch-up of a record event come from ``header_q`` and ``catchup_q``, which hold for the whole record. ``expired_q`` is nonzero only together with ``events_q.expired``. The scanner's ``peak_event_o`` is not used, and ``CNT_PEAKS`` counts the allocator's peak event.
 
-An event register is in its sender's active term (``events_q`` in ``alloc_active``, ``slip_q`` in ``sync_active``), so the edge that returns it to zero is clocked. A combinational event is formed from state that its sender's domain clocks in the same cycle. ``busy_q`` is high in the ``BinsDone`` cycle, ``tick_i`` is in the scan enable, and ``out_count_q != 0`` keeps the record unit open, so each of these events lasts exactly one cycle.
+An event register is in its sender's active term (``events_q`` in ``alloc_active``), so the edge that returns it to zero is clocked. A combinational event is formed from state that its sender's domain clocks in the same cycle. ``busy_q`` is high in the ``BinsDone`` cycle, ``tick_i`` is in the scan enable, and ``out_count_q != 0`` keeps the record unit open, so each of these events lasts exactly one cycle.
 
 Register banks
 ~~~~~~~~~~~~~~
@@ -642,6 +648,7 @@ Enable                           Port term                                      
 ===============================  =============================================  ======================  =====================================
 ``alloc``                        ``m_axis_tready_i`` through ``release_valid``  6.25 / 0.20 ns          ``last_word``
 ``sched``                        ``m_axis_tready_i`` through ``release_valid``  6.25 / 0.20 ns          none, ``|busy_q`` covers the release
+``scan``                         ``s_axis_tvalid_i`` through ``frame_tick``     4.69 / 0.20 ns          ``tick_near``
 record event banks               ``m_axis_tready_i`` through ``record_o``       6.25 / 0.20 ns          ``last_word``
 tick snapshot                    ``s_axis_tvalid_i`` through ``frame_tick``     4.69 / 0.20 ns          ``tick_due``
 RW and shadow segment words      ``psel_i``, ``penable_i``, ``pwrite_i``        6.25 / 0.20 ns          ``write_due_q`` and ``decode_q.word``
@@ -659,13 +666,13 @@ Special cases
 
 - **Init token as a domain closes.** No domain has a closing state. Its enable is evaluated in every cycle from that cycle's signals. If the last busy context is released at edge n, ``|busy_q`` is low from cycle n + 1. An init token whose valid is high in cycle n + 1 opens ``sched`` in that cycle, and edge n + 1 takes it, as it would without gating. The front opens in the next cycle from ``job_valid``.
 - **Release while a record is sent.** The record unit stays open while ``m_axis_tvalid_o`` is high, also under back-pressure. ``last_word`` opens ``alloc`` in every cycle in which the last word is offered, so the release and its sample count are taken in the cycle the word is accepted. ``sched`` is open because the context is still busy in that cycle. From the next cycle the context is idle, and ``record`` stays open only if another finish is queued. A frame sync retire or finishing pulse that arrives after a release still opens ``sched``, because both pulses are in its enable.
-- **Event as its sender goes idle.** When the last peak of a frame confirms a tone with no free context, ``events_q.drop`` is set at the edge that returns the allocator to ``StIdle``. ``events_q != 0`` keeps ``alloc`` open for the next edge, which clears it, so ``CNT_DROP`` counts the drop once. ``slip_q`` is handled the same way in frame sync.
+- **Event as its sender goes idle.** When the last peak of a frame confirms a tone with no free context, ``events_q.drop`` is set at the edge that returns the allocator to ``StIdle``. ``events_q != 0`` keeps ``alloc`` open for the next edge, which clears it, so ``CNT_DROP`` counts the drop once.
 - **Reset in the middle.** Every flop that feeds an enable has an asynchronous reset, so all enables fall as soon as ``rst_n`` falls, without a clock, and all domains and banks close. If ``rst_n`` falls within the setup and hold window of a gate's latch next to a rising edge, the gated clock can carry a runt pulse while the macro enables, write enables and addresses are themselves falling to their reset values. A macro can then write any word with any data, and a flop without reset can take any value. Flops with a reset are held in it. No result depends on those values, because RAM contents are not kept across reset (see the reset rule of ``interface.rst``) and every unit clears the context state it needs at the init token. After reset the domains stay closed until their first work arrives.
 
 Assertions
 ~~~~~~~~~~
 
-These checks are part of the gating and run in every simulation that has assertions.
+These checks are part of the gating and run in every simulation that has assertions. The bank checks belong to the register banks and are not built yet.
 
 ==================================  ==================  ====================================================================================
 Assertion                           Module              Property
@@ -680,7 +687,8 @@ Assertion                           Module              Property
 ``<bank>_in_domain_a``              each gated unit     a bank enable or RAM enable implies the enable of the unit's domain
 ``<bank>_write_covered_a``          each bank           the bank's write implies its gate enable
 ``<bank>_hold_a``                   each bank           in a run with the gates open, a bank whose write is low keeps its value
-``<unit>_hold_a``                   each gated unit     in a run with the gates open, a unit whose enable is low keeps its outputs
+``<unit>_hold_a``                   ``cbd_top``,        in a run with the gates open, a unit whose enable is low keeps its outputs and its
+                                    ``cbd_scanner``     active term
 ``<unit>_ready_enabled_a``          each unit with a    a transfer into the unit falls in a cycle with ``en_q`` high
                                     registered enable
 ``reset_closed_a``                  ``cbd_top``         while ``rst_n`` is low every enable is low
@@ -705,16 +713,16 @@ Channel assertion              From, to                    Signals
 ``release_clocked_a``          record unit, allocator      ``release_valid``
                                and scheduler
 ``peak_clocked_a``             scanner, allocator          ``peak_valid``, ``peak_ready``
-``tick_clocked_a``             ring, scanner and snapshot  ``scan_tick_q`` into ``scan``, ``frame_tick`` into the snapshot bank
+``tick_clocked_a``             ring, scanner and snapshot  ``frame_tick`` into ``scan`` and into the snapshot bank
 ``alloc_events_clocked_a``     allocator, registers        ``events_q`` into their counter and interrupt banks
 ``scan_events_clocked_a``      scanner, registers          ``scan_frame_event``, ``scan_late_event``
-``slip_clocked_a``             frame sync, registers       ``slip``
+``slip_clocked_a``             record unit, registers      ``slip``
 ``record_event_clocked_a``     record unit, registers      ``record_event``
 =============================  ==========================  ====================================================
 
 The ring and the APB side of ``cbd_regs`` stay on ``clk_i`` and count as enabled in every cycle.
 
-The hold checks catch a beat or a write that a closed gate would lose. They can only fail in a run that forces ``gate_test_en`` high, which ``test-top-capacity-open`` and ``test-top-noise-open`` do from the testbench. Their records and counters must match the model as in the gated runs, so a result that depends on a gate shows there. Cover points mark an init token in the cycle after the last release, a release while another finish is queued, a finish refused by the record queue, a DDS update and a lock pulse while their receiver has no token, an allocator event in the cycle its state returns to idle, and a reset while a record is sent.
+A channel check holds each valid, not only each transfer, against both enables, because a valid held against a low ready keeps its sender's active term high. The hold checks catch a beat or a write that a closed gate would lose. They can only fail in a run that forces ``gate_test_en`` high, which ``test-top-capacity-open`` and ``test-top-noise-open`` do from the testbench. Their records and counters must match the model as in the gated runs, and their records must equal those of the gated run word for word, so a result that depends on a gate shows there. Cover points in ``cbd_top`` mark an init token in the cycle after the last release, a release while frame sync offers another finish, a finish refused by the record queue, a DDS update and a lock pulse while their receiver is inactive, and a reset while a record is sent. The simulator reports no cover results, so no test counts them. ``test-top-wake`` reaches the first case by construction and checks it.
 
 Cycle budget
 ------------
