@@ -11,6 +11,9 @@ sim_random_start = --two-state=random:$(SEED) $(foreach module,$(1),--two-state-
 # Behavioural models of the SRAM macros, for builds with CBD_SRAM_MACROS
 SIM_SRAM_MODELS = +define+FUNCTIONAL -v $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v -v $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v -y $(SRAM_MODEL_DIR) +libext+.v $(addprefix -v ,$(SRAM_CORE_MODELS))
 
+# Netlists without timing annotation: the cell and SRAM macro models with their specify blocks off
+SIM_NETLIST_MODELS = -nospecify $(SIM_SRAM_MODELS)
+
 # Dumps of unpacked arrays too, for the activity of the power flow
 SIM_DUMP_FLAGS = +vcd_arrays
 
