@@ -155,7 +155,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - BPSK and QPSK packing
    * - ``test-top-*``
      - top level against the model: each mode and rate, moderate Eb/N0 with offsets, LOST, NO_UW, back-pressure, registers, reset in traffic, register writes in flight, long burst, drops, noise with bursts, 32 bursts at the nominal rate
-     - records word for word, counters and invariants at quiescence, catch-up within 3,072 samples at the nominal rate
+     - records word for word, counters and invariants at quiescence, catch-up within 3,072 samples at the nominal rate, every control output known in every cycle out of reset
    * - ``test-top-drop``
      - 33 carriers at 2,400 baud, the last confirmed with every context owned
      - one drop and the drop interrupt, 33 detections, no record of the dropped carrier although it is still seen after the first release
@@ -177,6 +177,12 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-reset-idle``
      - resets of an idle block with changed registers and the interrupt raised: two cycles long, and a pulse of a quarter cycle between two rising edges
      - ports quiet in reset, every register at its reset value, a write set up in the first cycle after reset and sample 0 accepted in that cycle, records after the last reset
+   * - ``test-top-reset-traffic``
+     - one burst of each mode at 4,800 baud per round and three resets in traffic: while a record word is held on a stalled sink and a ``GUARD`` write is in its access phase, while three bursts are between preamble and UW, and a pulse of a quarter cycle between two rising edges while a record is sent under back-pressure
+     - the cut write not completed and ``GUARD`` at its reset value, a write set up in the first cycle after each reset (``GUARD``, ``CTRL``, which every later record needs, and ``IRQ_MASK``) and sample 0 accepted in that cycle, records after each reset word for word
+   * - ``test-top-x-start``
+     - every flop and RAM starts unknown (the simulator's four-state default), one reset of four cycles, a write set up in the first cycle after it, then one QPSK burst to its record
+     - every control output known in every cycle after reset, every register at its reset value, the record word for word and equal to the transmitted bits.
    * - ``test-top-random-start``
      - every flop and RAM of the block starts from random two-state values, then the modes test at 4,800 baud
      - ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` low through reset, every register at its reset value, first records word for word and equal to the transmitted bits

@@ -746,9 +746,27 @@ module tb_cbd_top;
   assert property (@(posedge clk) out_of_reset && psel && penable |-> pready)
   else tb_error("pready_o low in an access phase");
 
-  outputs_known_a :
-  assert property (@(posedge clk) out_of_reset |-> !$isunknown({irq, pready}))
-  else tb_error("irq_o or pready_o unknown");
+  // Every control output is 0 or 1 in every cycle outside reset, whatever the start state
+  longint unsigned control_known_cycles;
+
+  control_known_a :
+  assert property (@(posedge clk) out_of_reset |-> !$isunknown(
+      {s_axis_tready, m_axis_tvalid, m_axis_tlast, pready, pslverr, irq}
+  ))
+  else
+    tb_error($sformatf(
+             "control output unknown: s_axis_tready %b, m_axis_tvalid %b, m_axis_tlast %b, pready %b, pslverr %b, irq %b",
+             s_axis_tready,
+             m_axis_tvalid,
+             m_axis_tlast,
+             pready,
+             pslverr,
+             irq
+             ));
+
+  always @(posedge clk) begin
+    if (out_of_reset) control_known_cycles++;
+  end
 
   apb_known_a :
   assert property (@(posedge clk) out_of_reset && psel && penable |-> !$isunknown(
@@ -870,8 +888,10 @@ module tb_cbd_top;
     for (longint unsigned n = 0; n < count; n++) @(negedge clk);
   endtask
 
-  // Starts the test: seeds, channel, reset, and the scanner and allocation enabled
-  task automatic begin_test(string seed_name, real sigma, longint unsigned cycles);
+  // Starts the test: seeds, channel and reset. With first_cycle set the APB lock is held and the
+  // source is on when reset ends, so the caller can set up a transfer in the first cycle.
+  task automatic begin_test(string seed_name, real sigma, longint unsigned cycles,
+                            bit first_cycle = 1'b0);
     tb_info($sformatf(
             "test %s, seed name %s, noise sigma %.1f, watchdog %0d cycles",
             test_name,
@@ -890,9 +910,11 @@ module tb_cbd_top;
     burst_ramp.delete();
     if (chan < 0) $fatal(1, "tb_cbd_top: no channel");
     source_on = 1'b0;
+    if (first_cycle) apb_lock();
     reset_block(4);
     source_pending = 1'b0;
-    wait_out_of_reset();
+    if (first_cycle) source_on = 1'b1;
+    else wait_out_of_reset();
   endtask
 
   // QUIESCENCE

@@ -88,6 +88,8 @@ endtask
 `include "cbd_test_stall_ring.svh"
 `include "cbd_test_reset_idle.svh"
 `include "cbd_test_random_start.svh"
+`include "cbd_test_reset_traffic.svh"
+`include "cbd_test_x_start.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -116,6 +118,8 @@ task automatic run_test(string name);
     "stall_ring": test_stall_ring(seed_name);
     "reset_idle": test_reset_idle(seed_name);
     "random_start": test_random_start(seed_name);
+    "reset_traffic": test_reset_traffic(seed_name);
+    "x_start": test_x_start(seed_name);
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
