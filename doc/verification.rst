@@ -182,7 +182,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - the cut write not completed and ``GUARD`` at its reset value, a write set up in the first cycle after each reset (``GUARD``, ``CTRL``, which every later record needs, and ``IRQ_MASK``) and sample 0 accepted in that cycle, records after each reset word for word
    * - ``test-top-x-start``
      - every flop and RAM starts unknown (the simulator's four-state default), one reset of four cycles, a write set up in the first cycle after it, then one QPSK burst to its record
-     - every control output known in every cycle after reset, every register at its reset value, the record word for word and equal to the transmitted bits.
+     - every control output known in every cycle after reset, every register at its reset value, the record word for word and equal to the transmitted bits. ``gatesim-x-start`` runs it on the netlist.
    * - ``test-top-random-start``
      - every flop and RAM of the block starts from random two-state values, then the modes test at 4,800 baud
      - ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` low through reset, every register at its reset value, first records word for word and equal to the transmitted bits
@@ -280,6 +280,37 @@ Invariants
 ----------
 
 At quiescence the testbench checks that detections equal records plus drops plus busy contexts, that no record arrives without an allocation, and that every counter equals the model's. The RTL carries the same invariants as assertions, and the allocator's ownership properties are also proved.
+
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs the netlist that ``make synth`` writes for the default build with the SRAM macros (``cbd_top.v``, kept by unit) in the top-level testbench. Cells and macros are the PDK's simulation models with their timing blocks off, so the runs have zero delay and no timing annotation. Every flop and macro word starts unknown. The target refuses a netlist that is older than any file of the RTL list. It is not part of ``make test``, because each run takes several minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Target
+     - Run
+     - Checks
+   * - ``gatesim-modes-4800``
+     - ``test-top-modes-4800`` on the netlist, 936,000 cycles
+     - three OK records, one of each mode, word for word with the model and equal to the transmitted bits, counters at quiescence
+   * - ``gatesim-x-start``
+     - ``test-top-x-start`` on the netlist, 612,000 cycles
+     - every control output known in every cycle from the first one after reset, a write set up in that cycle, the record of one QPSK burst word for word
+
+We run the modes test at 4,800 baud because it is the shortest top-level test whose records carry soft values in more than one mode: one OK record of each mode in 13,900 samples. ``test-top-no-uw`` is about 2,400 samples shorter and has two modes, but its NO_UW records hold only the header, so the loops, the soft values and their packing would go unchecked.
+
+The control outputs are ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``. The testbench asserts that each of them is 0 or 1 in every cycle after reset (``control_known_a``), in every top-level test, on the RTL and on the netlist. The stream checker requires ``m_axis_tdata_o`` to be known while ``m_axis_tvalid_o`` is high, and ``apb_known_a`` requires ``prdata_o`` to be known in an access phase. The specification sets no minimum reset width, so ``test-top-x-start`` holds ``rst_ni`` low for the four cycles that every top-level test begins with.
+
+For the netlist the testbench is compiled with ``CBD_GATE_LEVEL``, which instantiates the block without the configuration parameter. The netlist has no parameters and was built from the default configuration. The testbench reads no signal inside the block by hierarchical name (the activity dump names only the instance and is not used in these runs), so a later check that does must be left out under the define. The netlist runs do not check:
+
+- the concurrent assertions at the end of each RTL module, which synthesis drops, so only the testbench's port assertions, the stream checkers and the model comparison run;
+- timing, since there is no delay annotation and no clock tree, and the clock gates are zero-delay cell models;
+- the reduced builds, which are not synthesized, and the other top-level tests.
+
+We checked that the known-output check can fail. In a copy of the netlist whose record unit has the asynchronous reset of one word-count flop tied off (a deliberate test bug), ``m_axis_tvalid_o`` is unknown, and ``gatesim-x-start`` fails in reset and with ``control_known_a`` from the first cycle after it.
 
 Power
 -----

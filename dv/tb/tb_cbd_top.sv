@@ -56,9 +56,14 @@ module tb_cbd_top;
   logic        pslverr;
   logic        irq;
 
+  // The netlist has no parameters, and it was built from the default configuration
+`ifdef CBD_GATE_LEVEL
+  cbd_top u_dut (
+`else
   cbd_top #(
       .Cfg(Cfg)
   ) u_dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .s_axis_tvalid_i(s_axis_tvalid),
