@@ -181,7 +181,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - one burst of each mode at 4,800 baud per round and three resets in traffic: while a record word is held on a stalled sink and a ``GUARD`` write is in its access phase, while three bursts are between preamble and UW, and a pulse of a quarter cycle between two rising edges while a record is sent under back-pressure
      - the cut write not completed and ``GUARD`` at its reset value, a write set up in the first cycle after each reset (``GUARD``, ``CTRL``, which every later record needs, and ``IRQ_MASK``) and sample 0 accepted in that cycle, records after each reset word for word
    * - ``test-top-x-start``
-     - every flop and RAM starts unknown (the simulator's four-state default), one reset of four cycles, a write set up in the first cycle after it, then one QPSK burst to its record
+     - every flop and RAM starts unknown (the simulator's four-state default), one reset over the first five rising edges, a write set up in the first cycle after it, then one QPSK burst to its record
      - every control output known in every cycle after reset, every register at its reset value, the record word for word and equal to the transmitted bits. ``gatesim-x-start`` runs it on the netlist.
    * - ``test-top-random-start``
      - every flop and RAM of the block starts from random two-state values, then the modes test at 4,800 baud
@@ -294,15 +294,15 @@ Gate-level simulation
      - Run
      - Checks
    * - ``gatesim-modes-4800``
-     - ``test-top-modes-4800`` on the netlist, 936,000 cycles
+     - ``test-top-modes-4800`` on the netlist, 936,000 cycles in about 6 CPU minutes
      - three OK records, one of each mode, word for word with the model and equal to the transmitted bits, counters at quiescence
    * - ``gatesim-x-start``
-     - ``test-top-x-start`` on the netlist, 612,000 cycles
+     - ``test-top-x-start`` on the netlist, 612,000 cycles in about 4 CPU minutes
      - every control output known in every cycle from the first one after reset, a write set up in that cycle, the record of one QPSK burst word for word
 
 We run the modes test at 4,800 baud because it is the shortest top-level test whose records carry soft values in more than one mode: one OK record of each mode in 13,900 samples. ``test-top-no-uw`` is about 2,400 samples shorter and has two modes, but its NO_UW records hold only the header, so the loops, the soft values and their packing would go unchecked.
 
-The control outputs are ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``. The testbench asserts that each of them is 0 or 1 in every cycle after reset (``control_known_a``), in every top-level test, on the RTL and on the netlist. The stream checker requires ``m_axis_tdata_o`` to be known while ``m_axis_tvalid_o`` is high, and ``apb_known_a`` requires ``prdata_o`` to be known in an access phase. The specification sets no minimum reset width, so ``test-top-x-start`` holds ``rst_ni`` low for the four cycles that every top-level test begins with.
+The control outputs are ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``. The testbench asserts that each of them is 0 or 1 in every cycle after reset (``control_known_a``), in every top-level test and in both netlist runs. The stream checker requires ``m_axis_tdata_o`` to be known while ``m_axis_tvalid_o`` is high, and ``apb_known_a`` requires ``prdata_o`` to be known in an access phase. The specification sets no minimum reset width, so ``test-top-x-start`` holds ``rst_ni`` low over the first five rising edges, as every top-level test begins.
 
 For the netlist the testbench is compiled with ``CBD_GATE_LEVEL``, which instantiates the block without the configuration parameter. The netlist has no parameters and was built from the default configuration. The testbench reads no signal inside the block by hierarchical name (the activity dump names only the instance and is not used in these runs), so a later check that does must be left out under the define. The netlist runs do not check:
 
