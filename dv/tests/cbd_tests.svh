@@ -89,6 +89,8 @@ endtask
 `include "cbd_test_reset_idle.svh"
 `include "cbd_test_random_start.svh"
 `include "cbd_test_wake.svh"
+`include "cbd_test_reset_traffic.svh"
+`include "cbd_test_x_start.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -118,6 +120,8 @@ task automatic run_test(string name);
     "reset_idle": test_reset_idle(seed_name);
     "random_start": test_random_start(seed_name);
     "wake": test_wake(seed_name);
+    "reset_traffic": test_reset_traffic(seed_name);
+    "x_start": test_x_start(seed_name);
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
