@@ -225,7 +225,9 @@ module tb_cbd_top;
 
   always @(negedge clk) begin : sink
     m_axis_tready = !sink_stall && (sink_random.range(999) < sink_ready_permille);
+`ifndef CBD_GATE_LEVEL
     if (sink_hold_last && m_axis_tvalid && m_axis_tlast) m_axis_tready = u_dut.u_allocator.token_load;
+`endif
   end
 
   // CLOCK DOMAINS
@@ -244,6 +246,10 @@ module tb_cbd_top;
   bit gates_open;  // every gate forced open from the testbench
   int unsigned wakes;  // init tokens in the cycle after the last release
 
+  // The netlist keeps none of these nets by name, so its runs count no domain cycles
+`ifdef CBD_GATE_LEVEL
+  assign domain_enables = '0;
+`else
   assign domain_enables = {
     u_dut.alloc_domain_enable,
     u_dut.engine_domain_enable,
@@ -254,18 +260,22 @@ module tb_cbd_top;
     u_dut.front_enable,
     u_dut.sched_enable
   };
+`endif
 
   always @(posedge clk) begin : domain_count
     if (rst_n) begin
       domain_window++;
       for (int d = 0; d < Domains; d++) if (domain_enables[d]) domain_cycles[d]++;
+`ifndef CBD_GATE_LEVEL
       if (u_dut.sched_busy != '0) busy_cycles++;
+`endif
     end
   end
 
   // An init token offered in the cycle after the release of the last busy context
   logic release_last_q;
 
+`ifndef CBD_GATE_LEVEL
   always @(posedge clk) begin : wake_monitor
     if (rst_n && release_last_q && u_dut.init_valid && u_dut.sched_busy == '0) begin
       wakes++;
@@ -277,6 +287,7 @@ module tb_cbd_top;
     release_last_q <= rst_n && u_dut.release_valid &&
         u_dut.sched_busy == (32'(1) << u_dut.release_ctx);
   end
+`endif
 
   function automatic void clear_domain_counts();
     foreach (domain_cycles[d]) domain_cycles[d] = 0;
@@ -298,6 +309,9 @@ module tb_cbd_top;
   function automatic void check_domains_idle(string when);
     report_domains(when);
     if (gates_open) return;
+`ifdef CBD_GATE_LEVEL
+    tb_error($sformatf("%s: the domain check needs the RTL", when));
+`endif
     if (busy_cycles != 0) tb_error($sformatf("%s: a context was busy in %0d cycles", when, busy_cycles));
     for (int d = 0; d < PipelineDomains; d++)
       if (domain_cycles[d] != 0)
@@ -1188,7 +1202,11 @@ module tb_cbd_top;
     tb_info($sformatf("build with QPSK %b, with Es/N0 %b", BuildQpsk, BuildEsn0));
     if ($test$plusargs("GATES_OPEN")) begin
       gates_open = 1'b1;
+`ifdef CBD_GATE_LEVEL
+      $fatal(1, "tb_cbd_top: the netlist has no test enable net to force");
+`else
       force u_dut.gate_test_en = 1'b1;
+`endif
       tb_info("every clock gate forced open");
     end
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
