@@ -17,6 +17,7 @@ read_slang -DFORMAL cbd_pkg.sv cbd_allocator.sv cbd_allocator_formal.sv --top cb
 prep -top cbd_allocator_formal
 
 [files]
+formal/cbd_formal_reset.svh
 rtl/cbd_pkg.sv
 rtl/cbd_allocator.sv
 formal/allocator/cbd_allocator_formal.sv

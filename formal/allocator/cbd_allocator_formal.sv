@@ -71,20 +71,7 @@ module cbd_allocator_formal (
 
   // ENVIRONMENT
 
-  // Reset is held in the first cycle and released after it.
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "cbd_formal_reset.svh"
 
   // A release names a busy context that has no release waiting and whose init token has left.
   logic [NumContexts-1:0] pending_q;

@@ -19,6 +19,7 @@ read_slang -DSYNTHESIS cbd_pkg.sv cbd_sram_2p.sv cbd_sram_1p.sv cbd_record_out.s
 prep -top cbd_record_out_formal
 
 [files]
+formal/cbd_formal_reset.svh
 rtl/cbd_pkg.sv
 rtl/cbd_sram_2p.sv
 formal/record/cbd_sram_1p.sv

@@ -72,20 +72,7 @@ module cbd_record_out_formal (
 
   // ENVIRONMENT
 
-  // Reset is held in the first cycle and released after it.
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "cbd_formal_reset.svh"
 
   // Reference queue of the records owed, in the order their finishes were taken
   logic    [  IndexW-1:0] owed_ctx_q                                             [Contexts];

@@ -35,6 +35,7 @@ cover: read_slang -DSYNTHESIS cbd_pkg.sv cbd_scheduler.sv cbd_scheduler_formal.s
 prep -top cbd_scheduler_formal
 
 [files]
+formal/cbd_formal_reset.svh
 rtl/cbd_pkg.sv
 rtl/cbd_scheduler.sv
 formal/scheduler/cbd_scheduler_formal.sv

@@ -89,20 +89,7 @@ module cbd_scheduler_formal (
 
   // ENVIRONMENT
 
-  // Reset is held in the first cycle and released after it.
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "cbd_formal_reset.svh"
 
   // The ring writes at most one sample per cycle, and the count never wraps. The count starts
   // anywhere, so that the abort point is within reach of a short trace.
