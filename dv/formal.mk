@@ -14,7 +14,8 @@ formal-allocator:
 	mkdir -p $(BUILD)/formal
 	$(SBY) -f -d $(BUILD)/formal/allocator_prove formal/allocator/cbd_allocator.sby prove
 
-# Reachability of allocation, release and expiry in the same harness (about ten minutes)
+# Reachability of allocation, release and expiry in the same harness, with the settings held
+# (depth 60, about five CPU minutes)
 formal-allocator-cover:
 	mkdir -p $(BUILD)/formal
 	$(SBY) -f -d $(BUILD)/formal/allocator_cover formal/allocator/cbd_allocator.sby cover

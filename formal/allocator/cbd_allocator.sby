@@ -3,17 +3,20 @@ prove
 cover
 
 [options]
+timeout 2400
 prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 60
+cover: vcd_sim on
 
 [engines]
 prove: smtbmc yices
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL cbd_pkg.sv cbd_allocator.sv cbd_allocator_formal.sv --top cbd_allocator_formal
+prove: read_slang -DFORMAL cbd_pkg.sv cbd_allocator.sv cbd_allocator_formal.sv --top cbd_allocator_formal
+cover: read_slang -DFORMAL -DFORMAL_COVER cbd_pkg.sv cbd_allocator.sv cbd_allocator_formal.sv --top cbd_allocator_formal
 prep -top cbd_allocator_formal
 
 [files]

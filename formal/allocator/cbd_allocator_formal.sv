@@ -95,6 +95,31 @@ module cbd_allocator_formal (
     end
   end
 
+`ifdef FORMAL_COVER
+  // An allocation needs ten frames with a sighting, at five cycles a frame. The cover task holds
+  // the settings at one enabled 4,800-baud segment over the whole band and puts peaks on three
+  // tones only, which keeps each step small enough to reach a depth of 60.
+  localparam logic signed [cbd_pkg::ToneW-1:0] ToneStep = 16'sd1024;
+
+  always_comb begin
+    assume (alloc_enable_i);
+    assume (merge_radius_i == 10'd64);
+    assume (guard_i == '0);
+    assume (write_count_i == 64'h1000);
+    assume (burst_cfg_i == '0);
+    assume (segments_i[0].enable);
+    assume (segments_i[0].rate == cbd_pkg::Rate4800);
+    assume (segments_i[0].low == 16'sh8000);
+    assume (segments_i[0].high == 16'sh7fff);
+    for (int s = 1; s < 4; s++) begin
+      assume (!segments_i[s].enable);
+    end
+    if (peak_valid_i && !peak_i.marker) begin
+      assume (peak_i.tone inside {-ToneStep, 16'sd0, ToneStep});
+    end
+  end
+`endif
+
   // BOOKKEEPING
 
   logic            [31:0] detections_q;

@@ -6,6 +6,7 @@ bmc
 cover
 
 [options]
+timeout 2400
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
