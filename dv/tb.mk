@@ -110,18 +110,42 @@ tb-verilator-run:
 
 # COVERAGE
 
-# Line and branch coverage of the RTL from every top-level test in the Verilator build. The build
-# takes about a quarter of an hour, so this target is not part of make test.
-TB_COVERAGE_TESTS := $(subst -,_,$(TB_TESTS))
+# Line and branch coverage of the RTL and the cover points of cbd_tb_cover.sv, from every
+# top-level test of the default build, in a Verilator build of its own. Each test is a make job
+# of its own, so make -j runs them side by side.
+COVERAGE_OUT := $(BUILD)/coverage
+COVERAGE_BUILD := $(COVERAGE_OUT)/verilator
+COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_MINIMUM := 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.tsv
+COVERAGE_SOURCES := dv/tb/cbd_tb_cover.sv $(TB_SOURCES)
+
+# The random start is not run here, because Verilator draws random initial values for the
+# testbench's own variables as well as for the block's.
+COVERAGE_TESTS := $(TB_TESTS)
+
+$(COVERAGE_BUILD)/V$(TB_TOP): $(TB_OUT)/c/libcbd_tb.a $(shell cat $(RTL_LIST)) $(COVERAGE_SOURCES) \
+		$(wildcard dv/tests/*.svh) rtl/lint_waivers.vlt
+	rm -rf $(COVERAGE_BUILD)
+	@mkdir -p $(COVERAGE_OUT)
+	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -O2 -j $(COVERAGE_JOBS) \
+		--coverage-line --coverage-user +define+CBD_TB_COVER -Mdir $(COVERAGE_BUILD) \
+		--top-module $(TB_TOP) rtl/lint_waivers.vlt -f $(RTL_LIST) $(TB_INCLUDES) \
+		$(COVERAGE_SOURCES) $(abspath $<) -LDFLAGS -lm > $(COVERAGE_OUT)/build.log 2>&1 \
+		|| { tail -n 30 $(COVERAGE_OUT)/build.log; exit 1; }
+
+# A run passes only with a zero exit and the testbench's closing PASSED line
+$(COVERAGE_OUT)/%.dat: $(COVERAGE_BUILD)/V$(TB_TOP)
+	rm -f $@ $(COVERAGE_OUT)/$*.part
+	$< +TEST=$(subst -,_,$*) +SEED_NAME=top_$(subst -,_,$*) +verilator+seed+$(SEED) \
+		+verilator+error+limit+200 +verilator+coverage+file+$(COVERAGE_OUT)/$*.part \
+		> $(COVERAGE_OUT)/$*.log 2>&1 \
+		&& grep -q "tb_cbd_top: $(subst -,_,$*): PASSED" $(COVERAGE_OUT)/$*.log \
+		|| { tail -n 20 $(COVERAGE_OUT)/$*.log; echo "coverage: test-top-$* failed in the Verilator build"; exit 1; }
+	mv $(COVERAGE_OUT)/$*.part $@
 
 .PHONY: coverage
-coverage:
-	$(MAKE) --no-print-directory tb-verilator TB_COVERAGE=1
-	@mkdir -p $(TB_OUT)/coverage
-	for test in $(TB_COVERAGE_TESTS); do \
-		$(TB_VERILATOR_DIR)/V$(TB_TOP) +TEST=$$test +SEED_NAME=top_$$test +verilator+seed+$(SEED) \
-			+verilator+coverage+file+$(TB_OUT)/coverage/$$test.dat > $(TB_OUT)/coverage/$$test.log 2>&1 || \
-			{ echo "coverage: test $$test failed"; exit 1; }; \
-	done
-	verilator_coverage --write-info $(TB_OUT)/coverage/merged.info $(TB_OUT)/coverage/*.dat
-	$(PYTHON) scripts/coverage_summary.py $(TB_OUT)/coverage/merged.info | tee $(TB_OUT)/coverage/summary.txt
+coverage: $(addprefix $(COVERAGE_OUT)/,$(addsuffix .dat,$(COVERAGE_TESTS)))
+	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $^
+	$(PYTHON) scripts/coverage_summary.py $(COVERAGE_OUT)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
+		--cover dv/tb/cbd_tb_cover.sv --minimum $(COVERAGE_MINIMUM) | tee $(COVERAGE_OUT)/summary.txt

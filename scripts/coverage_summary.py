@@ -1,32 +1,175 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged lcov file of the simulator runs."""
+
+import argparse
 import collections
+import fnmatch
+import re
 import sys
+from pathlib import Path
 
-totals = collections.defaultdict(lambda: [0, 0, 0, 0])
-current = None
-with open(sys.argv[1]) as info:
-    for line in info:
-        line = line.strip()
-        if line.startswith("SF:"):
-            current = line[3:]
-        elif line.startswith("DA:"):
-            count = int(line[3:].split(",")[1])
-            totals[current][0] += 1
-            totals[current][1] += count > 0
-        elif line.startswith("BRDA:"):
-            taken = line[5:].split(",")[3]
-            totals[current][2] += 1
-            totals[current][3] += taken not in ("-", "0")
+# COVERAGE FILE
 
-rtl = [0, 0, 0, 0]
-for path, (lines, hit, branches, taken) in sorted(totals.items()):
-    if "rtl/" not in path:
-        continue
-    print(f"{path.split('/')[-1]:28s} lines {hit}/{lines}  branches {taken}/{branches}")
-    for n, value in enumerate((lines, hit, branches, taken)):
-        rtl[n] += value
-if rtl[0] == 0:
-    sys.exit("coverage: no RTL lines in " + sys.argv[1])
-print(f"RTL lines {rtl[1]}/{rtl[0]} ({100 * rtl[1] / rtl[0]:.1f}%), "
-      f"branches {rtl[3]}/{rtl[2]} ({100 * rtl[3] / max(rtl[2], 1):.1f}%)")
+# A point of a Verilator coverage file is one line of the form C '<key/value pairs>' <count>,
+# with \x01 before each key and \x02 between key and value.
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def read_points(path):
+    points = []
+    with open(path, errors="replace") as data:
+        first = data.readline()
+        if not first.startswith("# SystemC::Coverage"):
+            sys.exit(f"coverage: {path} is not a Verilator coverage file")
+        for number, line in enumerate(data, 2):
+            line = line.rstrip("\n")
+            match = POINT.match(line)
+            if not match:
+                sys.exit(f"coverage: {path}:{number}: line not understood: {line[:80]}")
+            fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if part)
+            for key in ("f", "l", "t"):
+                if key not in fields:
+                    sys.exit(f"coverage: {path}:{number}: point without '{key}'")
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+# EXCLUSIONS
+
+def read_exclusions(path):
+    rules = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = line.split("\t")
+        if len(parts) != 4 or not parts[3].strip():
+            sys.exit(f"coverage: {path}:{number}: want file, first line, last line and reason")
+        rules.append((parts[0], re.compile(parts[1]), re.compile(parts[2]), number))
+    return rules
+
+
+def excluded_lines(source, rules):
+    """Lines of a source file inside a region of an exclusion rule, with the rule that took them."""
+    taken = {}
+    text = Path(source).read_text(errors="replace").splitlines()
+    for pattern, first, last, rule in rules:
+        if not fnmatch.fnmatch(source, pattern):
+            continue
+        inside = False
+        for number, line in enumerate(text, 1):
+            if not inside and first.search(line):
+                inside = True
+            if inside:
+                taken[number] = rule
+                if last.search(line) and not first.search(line):
+                    inside = False
+        if inside:
+            sys.exit(f"coverage: exclusion rule {rule} opens a region in {source} that never closes")
+    return taken
+
+
+# SUMMARY
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data", help="merged Verilator coverage file")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--cover", required=True, help="source of the cover properties")
+    parser.add_argument("--minimum", type=float, required=True, help="percent of lines and of branches")
+    parser.add_argument("--prefix", default="rtl/", help="sources that count")
+    args = parser.parse_args()
+
+    points = read_points(args.data)
+    rules = read_exclusions(args.exclusions)
+    used_rules = collections.Counter()
+    exclusions = {}
+
+    # Lines take the largest count of the blocks that hold them, over every instance. Branches
+    # are counted once per branch point and summed over the instances.
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(lambda: collections.defaultdict(int))
+    covers = {}
+    for fields, count in points:
+        source, kind = fields["f"], fields["t"]
+        if kind == "user":
+            name = fields.get("o", "")
+            covers[name] = covers.get(name, 0) + count
+            continue
+        if not source.startswith(args.prefix):
+            continue
+        if source not in exclusions:
+            exclusions[source] = excluded_lines(source, rules)
+        span = fields.get("S", fields["l"])
+        numbers = []
+        for part in span.split(","):
+            low, _, high = part.partition("-")
+            numbers += range(int(low), int(high or low) + 1)
+        if kind == "line":
+            for number in numbers:
+                if number in exclusions[source]:
+                    used_rules[exclusions[source][number]] += 1
+                    continue
+                lines[source][number] = max(lines[source].get(number, 0), count)
+        elif kind == "branch":
+            number = int(fields["l"])
+            if number in exclusions[source]:
+                used_rules[exclusions[source][number]] += 1
+                continue
+            branches[source][(number, fields.get("n", ""), fields.get("o", ""))] += count
+        else:
+            sys.exit(f"coverage: point of unknown type '{kind}' in {source}")
+
+    if not lines:
+        sys.exit(f"coverage: no line of {args.prefix} in {args.data}")
+
+    # Per file and total
+    failed = []
+    total = [0, 0, 0, 0]
+    print(f"{'file':32s} {'lines':>15s} {'branches':>15s}")
+    for source in sorted(set(lines) | set(branches)):
+        figures = [len(lines[source]), sum(c > 0 for c in lines[source].values()),
+                   len(branches[source]), sum(c > 0 for c in branches[source].values())]
+        total = [a + b for a, b in zip(total, figures)]
+        line_share = 100.0 * figures[1] / max(figures[0], 1)
+        branch_share = 100.0 * figures[3] / max(figures[2], 1)
+        low = " below" if line_share < args.minimum or branch_share < args.minimum else ""
+        print(f"{Path(source).name:32s} {figures[1]:5d}/{figures[0]:<5d}{line_share:5.1f}% "
+              f"{figures[3]:5d}/{figures[2]:<5d}{branch_share:5.1f}%{low}")
+    line_share = 100.0 * total[1] / total[0]
+    branch_share = 100.0 * total[3] / max(total[2], 1)
+    print(f"{'total':32s} {total[1]:5d}/{total[0]:<5d}{line_share:5.1f}% "
+          f"{total[3]:5d}/{total[2]:<5d}{branch_share:5.1f}%")
+    if total[2] == 0:
+        failed.append("no branch points")
+    if line_share < args.minimum:
+        failed.append(f"lines {line_share:.1f}% below {args.minimum:g}%")
+    if branch_share < args.minimum:
+        failed.append(f"branches {branch_share:.1f}% below {args.minimum:g}%")
+
+    # Exclusions
+    print()
+    for pattern, _, _, rule in rules:
+        print(f"exclusion rule {rule} ({pattern}): {used_rules[rule]} points")
+
+    # Cover points named in the testbench source
+    named = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", Path(args.cover).read_text(), re.M)
+    if not named:
+        failed.append(f"no cover property in {args.cover}")
+    print()
+    hit = [name for name in named if covers.get(name, 0) > 0]
+    for name in named:
+        if name not in covers:
+            failed.append(f"cover point {name} missing from {args.data}")
+            print(f"cover {name:32s} missing")
+        else:
+            print(f"cover {name:32s} {'hit' if covers[name] else 'not hit':8s} {covers[name]}")
+    print(f"cover points: {len(hit)} of {len(named)} hit")
+
+    if failed:
+        print("\ncoverage: FAILED: " + "; ".join(failed))
+        return 1
+    print(f"\ncoverage: passed, lines and branches at or above {args.minimum:g}%")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

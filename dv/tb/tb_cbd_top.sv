@@ -103,6 +103,11 @@ module tb_cbd_top;
       .tlast_i (m_axis_tlast)
   );
 
+  // Cover points reach into the block, so only the RTL coverage build takes them
+`ifdef CBD_TB_COVER
+  cbd_tb_cover u_cover (.clk_i(clk));
+`endif
+
   // BOOKKEEPING
 
   string test_name = "";
