@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -244,16 +245,26 @@ def run(args):
         sys.exit(f"mutants: unknown units {' '.join(sorted(set(units) - set(UNITS)))}")
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    report, failures = [], 0
-    for row in (row for row in rows if row["unit"] in units):
+    chosen = [row for row in rows if row["unit"] in units]
+
+    def timed(row):
         start = time.time()
         result = run_row(row, out, args.timeout)
+        print(f"{row['id']}\t{row['unit']}\t{result}", flush=True)
+        return result, time.time() - start
+
+    # Rows run side by side, each in its own copy, and are reported in table order.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        results = list(pool.map(timed, chosen))
+
+    report, failures = [], 0
+    for row, (result, seconds) in zip(chosen, results):
         if result != "killed" and row["disposition"]:
             result += f", {row['disposition']}"
         elif result != "killed":
             failures += 1
-        report.append(f"{row['id']}\t{row['unit']}\t{result}\t{time.time() - start:.0f} s")
-        print(report[-1], flush=True)
+        report.append(f"{row['id']}\t{row['unit']}\t{result}\t{seconds:.0f} s")
+    print("".join(f"{line}\n" for line in report), end="")
     (out / "report.txt").write_text("".join(f"{line}\n" for line in report))
     print(f"mutants: {len(report)} rows of {' '.join(units)}, {failures} not killed")
     return 1 if failures else 0
@@ -269,6 +280,7 @@ def main():
     parser.add_argument("--units", default=" ".join(UNITS))
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=600, help="run: wall-clock seconds for each row")
+    parser.add_argument("--jobs", type=int, default=1, help="run: rows run side by side")
     args = parser.parse_args()
     if args.command == "draw" and args.source:
         draw(args)

@@ -9,12 +9,17 @@ MUTANT_UNITS ?= ring scanner allocator regs scheduler front back frame_sync reco
 
 TESTS += mutants
 MUTANT_TIMEOUT ?= 600
+# Rows side by side on half of the cores, so that the wall-clock limit of a row keeps its margin
+MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 MUTANT_RUN = $(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) run --out $(MUTANT_OUT) \
-	--timeout $(MUTANT_TIMEOUT)
+	--timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS)
 
-.PHONY: mutants mutants-draw $(addprefix mutants-table-,$(MUTANT_ALL_UNITS))
+.PHONY: mutants mutant-runs mutants-draw $(addprefix mutants-table-,$(MUTANT_ALL_UNITS))
 
-mutants:
+# Every row run against its test, and the equivalence proofs of the rows that claim one
+mutants: mutant-runs mutant-proofs
+
+mutant-runs:
 	$(MUTANT_RUN) --units "$(MUTANT_UNITS)"
 
 # mutants-allocator and mutants-regs already name the units' own planted-bug scripts
@@ -47,7 +52,6 @@ mutant-test-back:
 
 # Rows with an equivalent disposition. The checker compares a snapshot of rtl/ with a copy of the
 # same snapshot that carries the row, so that edits to rtl/ during the run cannot reach the proof.
-# The two proofs take about four minutes together, so they are not part of make test.
 EQY ?= eqy
 MUTANT_PROOF_OUT = $(BUILD)/mutant_proofs
 MUTANT_PROOFS := m12 m16
