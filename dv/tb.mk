@@ -124,14 +124,17 @@ COVERAGE_SOURCES := dv/tb/cbd_tb_cover.sv $(TB_SOURCES)
 # testbench's own variables as well as for the block's.
 COVERAGE_TESTS := $(TB_TESTS)
 
-$(COVERAGE_BUILD)/V$(TB_TOP): $(TB_OUT)/c/libcbd_tb.a $(shell cat $(RTL_LIST)) $(COVERAGE_SOURCES) \
-		$(wildcard dv/tests/*.svh) rtl/lint_waivers.vlt
+# The C library is built inside this recipe rather than as a prerequisite, so that make -j starts
+# the long Verilator build as its first job instead of after the slots have filled.
+$(COVERAGE_BUILD)/V$(TB_TOP): $(wildcard dv/channel/*.[ch] dv/model/*.[ch]) $(shell cat $(RTL_LIST)) \
+		$(COVERAGE_SOURCES) $(wildcard dv/tests/*.svh) rtl/lint_waivers.vlt
 	rm -rf $(COVERAGE_BUILD)
 	@mkdir -p $(COVERAGE_OUT)
+	$(MAKE) --no-print-directory $(TB_OUT)/c/libcbd_tb.a
 	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -O2 -j $(COVERAGE_JOBS) \
 		--coverage-line --coverage-user +define+CBD_TB_COVER -Mdir $(COVERAGE_BUILD) \
 		--top-module $(TB_TOP) rtl/lint_waivers.vlt -f $(RTL_LIST) $(TB_INCLUDES) \
-		$(COVERAGE_SOURCES) $(abspath $<) -LDFLAGS -lm > $(COVERAGE_OUT)/build.log 2>&1 \
+		$(COVERAGE_SOURCES) $(abspath $(TB_OUT)/c/libcbd_tb.a) -LDFLAGS -lm > $(COVERAGE_OUT)/build.log 2>&1 \
 		|| { tail -n 30 $(COVERAGE_OUT)/build.log; exit 1; }
 
 # A run passes only with a zero exit and the testbench's closing PASSED line

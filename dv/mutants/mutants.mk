@@ -54,6 +54,7 @@ mutant-test-back:
 # same snapshot that carries the row, so that edits to rtl/ during the run cannot reach the proof.
 EQY ?= eqy
 MUTANT_PROOF_OUT = $(BUILD)/mutant_proofs
+MUTANT_PROOF_TIMEOUT ?= 2400
 MUTANT_PROOFS := m12 m16
 
 .PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOFS))
@@ -66,7 +67,7 @@ $(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
 	cp rtl/*.sv $(MUTANT_PROOF_OUT)/$*/gold
 	cp $(MUTANT_PROOF_OUT)/$*/gold/*.sv $(MUTANT_PROOF_OUT)/$*/gate
 	$(PYTHON) formal/mutants/plant.py --table $(MUTANT_TABLE) --row $* $(MUTANT_PROOF_OUT)/$*/gate
-	cd $(MUTANT_PROOF_OUT)/$* && $(EQY) -f -j 2 -d eqy $(CURDIR)/formal/mutants/$*.eqy > eqy.log 2>&1 \
-		|| { tail -n 20 eqy.log; exit 1; }
+	cd $(MUTANT_PROOF_OUT)/$* && timeout $(MUTANT_PROOF_TIMEOUT) $(EQY) -f -j 2 -d eqy \
+		$(CURDIR)/formal/mutants/$*.eqy > eqy.log 2>&1 || { tail -n 20 eqy.log; echo "$*: no proof"; exit 1; }
 	@test -f $(MUTANT_PROOF_OUT)/$*/eqy/PASS || { echo "$*: no equivalence proof"; exit 1; }
 	@echo "$*: equivalent, log in $(MUTANT_PROOF_OUT)/$*/eqy.log"
