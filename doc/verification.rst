@@ -184,16 +184,16 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - the modes test at 4,800 baud and the moderate test (both rates) in the builds with ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``, against the model reset with the same options
      - ``BUILD`` value, segments written with QPSK modes read back as BPSK and take BPSK bursts, Es/N0 field zero
    * - ``mutants``
-     - planted faults from ``dv/mutants/table.tsv``, each run against its test on a copy
-     - every row killed, proved equivalent (``mutant-proofs``, outside ``make test``) or waived
-   * - ``coverage`` (longer run)
-     - every top-level test in the Verilator build with line and branch coverage
-     - 90% of RTL lines and branches
+     - planted faults from ``dv/mutants/table.tsv``, each run against its test on a copy, and the equivalence proofs of the rows that claim one (``mutant-proofs``)
+     - every row killed, proved equivalent or waived
+   * - ``coverage``
+     - every top-level test of the default build except ``test-top-random-start``, in a Verilator build with line and branch coverage and the cover points below
+     - 90% of RTL lines and of RTL branches, every cover point reported as hit or not hit
 
 Formal proofs
 -------------
 
-SymbiYosys proves at small sizes what simulation reaches least often. Each harness in ``formal/`` drives its unit from free inputs that keep to the unit's interface rules and checks immediate assertions. ``make formal`` runs every proof together with the bounded and reachability runs below. The allocator proof is described with its test above.
+SymbiYosys proves at small sizes what simulation reaches least often. Each harness in ``formal/`` drives its unit from free inputs that keep to the unit's interface rules and checks immediate assertions. The three harnesses share their reset (held in the first cycle, released after it) through ``formal/cbd_formal_reset.svh``. ``make formal`` runs every proof together with the bounded and reachability runs below. A proof that fails, is left undecided or runs past its 40-minute limit fails the target, and so does a cover that is not reached within its depth. The allocator proof is described with its test above.
 
 .. list-table::
    :header-rows: 1
@@ -217,11 +217,16 @@ SymbiYosys proves at small sizes what simulation reaches least often. Each harne
    * - ``formal-record`` (bmc)
      - finishes on 4 contexts of up to 12 symbols, bounded to 24 cycles
      - words only while a record is owed, records in finish order under their own context, tlast on the last word of each record and on no other, the release with that word only and for that context, and every owed record held by the unit, so none is lost and a second finish of a context adds none
+   * - ``formal-allocator-cover``
+     - 4 contexts, depth 60, settings held (below)
+     - allocation, release, two entries expiring in one frame
    * - ``formal-scheduler-cover``, ``formal-record-cover``
      - depth 24 and 28
      - job, abort, a job one sample before the abort point, contested grant, a context passed over three times, live edge, one and two records owed, duplicate finish, record with soft values, the first word of a second record
 
 The scheduler harness assumes at most one sample per cycle, a write count that starts anywhere and does not wrap, init tokens for idle contexts within 2^21 samples of the write count, retires only of tokens that have left, releases only of finished contexts with no token out, and fewer than 2^14 - 1 jobs per burst. The induction tasks add invariants that tie the registered compares, the kept start bits and the token's place to the harness's own full start samples. The pointer task runs on two contexts because each context's pointers are independent and the proof takes about six minutes.
+
+An allocation takes ten frames with a sighting, and the allocator spends at least five cycles on a frame with one peak (lookup, apply, release, age and idle), so allocation is first reached in step 52. The frame length is fixed in the RTL, so the cover task keeps the full depth and shrinks the inputs instead: allocation enabled, one enabled 4,800-baud segment over the whole band, a fixed merge radius, guard and write count, per-burst settings of zero, and peaks on three tones 1,024 apart. Peak power, markers, releases and the token handshake stay free. A trace that reaches a cover under these assumptions is also a trace of the unconstrained harness. The traces are written from the solver's witness by simulation (``vcd_sim``), since reading every signal of a 60-step trace back from the solver took minutes.
 
 The record harness reads zero from the record RAM banks, because no control path reads them, so soft-value content is left to ``test-record``. The record proof is bounded because induction would need invariants over the finish queue and the header RAM. 24 cycles hold one whole record and the first word of the next (``second_record_c`` is reached in step 23).
 
@@ -269,6 +274,54 @@ Every property is also a concurrent assertion at the end of ``cbd_scheduler`` or
      - ``nothing_lost_a``
 
 The faults were planted by hand in copies under ``build/`` and run with the bounded tasks of each harness and the unit test. The fixed-priority grant cannot starve a context on two contexts, because a granted context stays in flight for several cycles, so it was run on four. The early abort needs a sample to arrive in the one cycle where the context is one sample short of its abort point, which ``test-scheduler`` does not arrange, so that assertion is covered by the proof alone.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench in Verilator with line and branch coverage and runs each top-level test of the default build as a make job of its own, so ``make -j`` runs them side by side. A run counts only when it exits with zero and prints the testbench's PASSED line, and a failed run fails the target. The runs are merged, and ``scripts/coverage_summary.py`` gives lines and branches of every RTL file and in total. The target fails below 90% of lines or of branches, on a coverage file line it does not parse, and when a cover point of ``dv/tb/cbd_tb_cover.sv`` is missing from the merged data. A line counts as hit when any block that holds it ran, over all instances of its module.
+
+``test-top-random-start`` is left out, because Verilator draws random initial values for the testbench's variables as well as for the block's, and that is not the test. The builds without QPSK or Es/N0 and the runs on the SRAM macro models are not the default build and are not run here.
+
+Exclusions are listed in ``dv/coverage_exclusions.tsv``, one region a line with its reason, and the summary gives the number of points each rule took. A region may hold only code that cannot run in a passing test of the default build.
+
+The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.sv``. The module looks into the block by hierarchical names, so only the coverage build instantiates it (``CBD_TB_COVER``). The summary lists every point as hit or not hit with its count. A point that is not hit does not fail the target and is listed under the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Plan entry
+   * - ``sample_after_reset_c``, ``apb_setup_after_reset_c``
+     - a sample accepted and an APB setup phase in the first cycle after reset (``test-top-reset-idle``)
+   * - ``reset_in_traffic_c``
+     - reset while contexts are busy (``test-top-reset``)
+   * - ``apb_error_read_c``, ``apb_error_write_c``, ``apb_error_strobe_c``
+     - every PSLVERR case: a read of a write-only or unknown address, a refused write, a partial strobe
+   * - ``apb_write_at_tick_c``
+     - a register write in the cycle of a frame tick
+   * - ``ring_fetch_at_write_count_c``, ``ring_scan_at_write_count_c``
+     - a read at the write count, for each client
+   * - ``ring_both_clients_c``
+     - both clients waiting for the read port
+   * - ``ring_lapped_read_c``
+     - a lapped read
+   * - ``scanner_late_frame_c``
+     - a late scanner frame
+   * - ``alloc_detection_c``, ``alloc_merge_c``, ``alloc_drop_c``, ``alloc_ignored_c``, ``alloc_out_of_band_c``, ``alloc_expired_c``, ``alloc_tone_full_c``, ``alloc_release_c``
+     - every allocator event and a release
+   * - ``alloc_all_busy_c``
+     - every context owned (33rd burst)
+   * - ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``
+     - an abort issued and passed through the front, a void job
+   * - ``record_ok_c``, ``record_lost_c``, ``record_no_uw_c``, ``record_overrun_c``, ``record_slip_c``
+     - every record status, and a record with a slip
+   * - ``finish_bpsk_2400_c`` to ``finish_oqpsk_4800_c``
+     - a record of every mode and rate
+   * - ``record_stall_all_busy_c``
+     - the record sink stalled with every context owned (``test-top-stall-ring``)
+   * - ``irq_drop_c``, ``irq_overrun_c``, ``irq_record_c``, ``irq_scan_late_c``
+     - the interrupt raised by each of its causes
 
 Invariants
 ----------
