@@ -193,7 +193,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
 Formal proofs
 -------------
 
-SymbiYosys proves at small sizes what simulation reaches least often. Each harness in ``formal/`` drives its unit from free inputs that keep to the unit's interface rules and checks immediate assertions. The three harnesses share their reset (held in the first cycle, released after it) through ``formal/cbd_formal_reset.svh``. ``make formal`` runs every proof together with the bounded and reachability runs below. A proof that fails, is left undecided or runs past its 40-minute limit fails the target, and so does a cover that is not reached within its depth. The allocator proof is described with its test above.
+SymbiYosys proves at small sizes what simulation reaches least often. Each harness in ``formal/`` drives its unit from free inputs that keep to the unit's interface rules and checks immediate assertions. The three harnesses share their reset (held in the first cycle, released after it) through ``formal/cbd_formal_reset.svh``. ``make formal`` runs every proof together with the bounded and reachability runs below. A proof that fails, is left undecided or runs past its one-hour limit fails the target, and so does a cover that is not reached within its depth. The allocator proof is described with its test above.
 
 .. list-table::
    :header-rows: 1

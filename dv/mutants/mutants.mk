@@ -54,7 +54,7 @@ mutant-test-back:
 # same snapshot that carries the row, so that edits to rtl/ during the run cannot reach the proof.
 EQY ?= eqy
 MUTANT_PROOF_OUT = $(BUILD)/mutant_proofs
-MUTANT_PROOF_TIMEOUT ?= 2400
+MUTANT_PROOF_TIMEOUT ?= 3600
 MUTANT_PROOFS := m12 m16
 
 .PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOFS))

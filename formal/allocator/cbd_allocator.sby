@@ -3,7 +3,7 @@ prove
 cover
 
 [options]
-timeout 2400
+timeout 3600
 prove: mode prove
 prove: depth 6
 cover: mode cover

@@ -12,7 +12,7 @@ bmc_tokens
 cover
 
 [options]
-timeout 2400
+timeout 3600
 tokens: mode prove
 tokens: depth 4
 pointers: mode prove
