@@ -184,7 +184,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - the modes test at 4,800 baud and the moderate test (both rates) in the builds with ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``, against the model reset with the same options
      - ``BUILD`` value, segments written with QPSK modes read back as BPSK and take BPSK bursts, Es/N0 field zero
    * - ``mutants``
-     - planted faults from ``dv/mutants/table.tsv``, each run against its test on a copy, and the equivalence proofs of the rows that claim one (``mutant-proofs``)
+     - planted faults from ``dv/mutants/table.tsv``, each run against its test on a copy, and the equivalence proofs of the rows that claim one (``mutant-proofs``, with the proof of m16 as a known issue)
      - every row killed, proved equivalent or waived
    * - ``coverage``
      - every top-level test of the default build except ``test-top-random-start``, in a Verilator build with line and branch coverage and the cover points below
