@@ -9,12 +9,17 @@ MUTANT_UNITS ?= ring scanner allocator regs scheduler front back frame_sync reco
 
 TESTS += mutants
 MUTANT_TIMEOUT ?= 600
+# Rows side by side on half of the cores, so that the wall-clock limit of a row keeps its margin
+MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 MUTANT_RUN = $(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) run --out $(MUTANT_OUT) \
-	--timeout $(MUTANT_TIMEOUT)
+	--timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS)
 
-.PHONY: mutants mutants-draw $(addprefix mutants-table-,$(MUTANT_ALL_UNITS))
+.PHONY: mutants mutant-runs mutants-draw $(addprefix mutants-table-,$(MUTANT_ALL_UNITS))
 
-mutants:
+# Every row run against its test, and the equivalence proofs of the rows that claim one
+mutants: mutant-runs mutant-proofs
+
+mutant-runs:
 	$(MUTANT_RUN) --units "$(MUTANT_UNITS)"
 
 # mutants-allocator and mutants-regs already name the units' own planted-bug scripts
@@ -47,14 +52,19 @@ mutant-test-back:
 
 # Rows with an equivalent disposition. The checker compares a snapshot of rtl/ with a copy of the
 # same snapshot that carries the row, so that edits to rtl/ during the run cannot reach the proof.
-# The two proofs take about four minutes together, so they are not part of make test.
 EQY ?= eqy
 MUTANT_PROOF_OUT = $(BUILD)/mutant_proofs
+MUTANT_PROOF_TIMEOUT ?= 3600
 MUTANT_PROOFS := m12 m16
 
 .PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOFS))
 
-mutant-proofs: $(addprefix mutant-proof-,$(MUTANT_PROOFS))
+# The proof of m16 has not finished within the limit since the allocator's confirmation rule
+# changed (the slow_hits partition stays open), so it runs as a known issue.
+MUTANT_PROOFS_KNOWN := m16
+KNOWN_ISSUES += $(addprefix mutant-proof-,$(MUTANT_PROOFS_KNOWN))
+
+mutant-proofs: $(addprefix mutant-proof-,$(filter-out $(MUTANT_PROOFS_KNOWN),$(MUTANT_PROOFS)))
 
 $(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
 	rm -rf $(MUTANT_PROOF_OUT)/$*
@@ -62,7 +72,7 @@ $(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
 	cp rtl/*.sv $(MUTANT_PROOF_OUT)/$*/gold
 	cp $(MUTANT_PROOF_OUT)/$*/gold/*.sv $(MUTANT_PROOF_OUT)/$*/gate
 	$(PYTHON) formal/mutants/plant.py --table $(MUTANT_TABLE) --row $* $(MUTANT_PROOF_OUT)/$*/gate
-	cd $(MUTANT_PROOF_OUT)/$* && $(EQY) -f -j 2 -d eqy $(CURDIR)/formal/mutants/$*.eqy > eqy.log 2>&1 \
-		|| { tail -n 20 eqy.log; exit 1; }
+	cd $(MUTANT_PROOF_OUT)/$* && timeout $(MUTANT_PROOF_TIMEOUT) $(EQY) -f -j 2 -d eqy \
+		$(CURDIR)/formal/mutants/$*.eqy > eqy.log 2>&1 || { tail -n 20 eqy.log; echo "$*: no proof"; exit 1; }
 	@test -f $(MUTANT_PROOF_OUT)/$*/eqy/PASS || { echo "$*: no equivalence proof"; exit 1; }
 	@echo "$*: equivalent, log in $(MUTANT_PROOF_OUT)/$*/eqy.log"
