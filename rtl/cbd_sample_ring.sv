@@ -42,7 +42,8 @@ module cbd_sample_ring #(
   localparam int unsigned WordW = 32;
   localparam int unsigned FrameStepW = 7;  // a frame starts every 128 samples
   localparam int unsigned QLsb = 16;  // Q field of the input word
-  localparam int unsigned LowW = 16;  // low part of the sample count
+  localparam int unsigned PartW = 16;  // part of the sample count
+  localparam int unsigned Parts = CountW / PartW;
 
   typedef enum logic {
     ClientScan  = 1'b0,
@@ -66,31 +67,46 @@ module cbd_sample_ring #(
   assign input_sample.i = s_axis_tdata_i[SampleW-1:0];
   assign input_sample.q = s_axis_tdata_i[QLsb+:SampleW];
 
-  // The count is kept in two parts. The high part steps on the sample after the one that fills
-  // the low part, as flagged one sample ahead, so the input valid only enables short sums.
-  logic [       LowW-1:0] count_low_q;
-  logic [CountW-LowW-1:0] count_high_q;
-  logic                   low_full_q;  // low part all ones
+  // The count is kept in parts of 16 bits, so that the input valid only enables short sums. A
+  // part steps with the sample after the one that fills every part below it. The fill of the
+  // lowest part is flagged one sample ahead.
+  logic [PartW-1:0] count_part_q                        [Parts];
+  logic             low_full_q;  // lowest part all ones
+  logic [Parts-1:0] part_step;
+
+  always_comb begin
+    logic carry;
+    part_step[0] = accept;
+    carry = accept && low_full_q;
+    for (int part = 1; part < Parts; part++) begin
+      part_step[part] = carry;
+      carry = carry && (&count_part_q[part]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_low_q  <= '0;
-      count_high_q <= '0;
+      count_part_q <= '{default: '0};
       low_full_q   <= 1'b0;
       write_q      <= 1'b0;
     end else begin
       write_q <= accept;
       if (accept) begin
-        count_low_q <= count_low_q + 1'b1;
-        low_full_q  <= count_low_q == LowW'(2 ** LowW - 2);
-        if (low_full_q) begin
-          count_high_q <= count_high_q + 1'b1;
+        low_full_q <= count_part_q[0] == PartW'(2 ** PartW - 2);
+      end
+      for (int part = 0; part < Parts; part++) begin
+        if (part_step[part]) begin
+          count_part_q[part] <= count_part_q[part] + 1'b1;
         end
       end
     end
   end
 
-  assign count_q = {count_high_q, count_low_q};
+  always_comb begin
+    for (int part = 0; part < Parts; part++) begin
+      count_q[part*PartW+:PartW] = count_part_q[part];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -128,14 +144,28 @@ module cbd_sample_ring #(
   assign grant_fetch = port_free && fetch_ready && (!scan_ready || priority_q == ClientFetch);
   assign read = grant_scan || grant_fetch;
   assign read_req = grant_fetch ? fetch_req_i : scan_req_i;
-  // Lapped reads lie below the count less the depth, formed from the count alone and not after
-  // the grant
-  logic              count_past_depth;
-  logic [CountW-1:0] lap_limit;
+  // Lapped reads lie below the count less the depth. Its part above the ring address is kept as
+  // a register, loaded with the old count at each step of that part, so no subtraction is needed.
+  // Both clients are compared before the grant picks one.
+  logic                    count_past_depth;
+  logic [CountW-AddrW-1:0] lap_high_q;  // count_q[CountW-1:AddrW] - 1
+  logic [      CountW-1:0] lap_limit;
+  logic                    scan_lapped;
+  logic                    fetch_lapped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lap_high_q <= '1;
+    end else if (accept && (&count_q[AddrW-1:0])) begin
+      lap_high_q <= count_q[CountW-1:AddrW];
+    end
+  end
 
   assign count_past_depth = |count_q[CountW-1:AddrW];
-  assign lap_limit = count_q - CountW'(Depth);
-  assign read_lapped = count_past_depth && (read_req.index < lap_limit);
+  assign lap_limit = {lap_high_q, count_q[AddrW-1:0]};
+  assign scan_lapped = scan_req_i.index < lap_limit;
+  assign fetch_lapped = fetch_req_i.index < lap_limit;
+  assign read_lapped = count_past_depth && (grant_fetch ? fetch_lapped : scan_lapped);
 
   assign scan_req_ready_o = grant_scan;
   assign fetch_req_ready_o = grant_fetch;
@@ -218,6 +248,16 @@ module cbd_sample_ring #(
   no_lost_sample_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && s_axis_tvalid_i |-> s_axis_tready_o)
   else $error("cbd_sample_ring: input sample not accepted");
+
+  count_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> count_q == $past(
+      count_q
+  ) + 1'b1)
+  else $error("cbd_sample_ring: count did not step by one on a sample");
+
+  lap_limit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lap_limit == count_q - CountW'(Depth))
+  else $error("cbd_sample_ring: lap limit %0d at count %0d", lap_limit, count_q);
 
   read_behind_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> read_req.index < count_q)

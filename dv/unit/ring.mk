@@ -1,4 +1,4 @@
-RING_TESTS := reset back-to-back wrap race both lapped random
+RING_TESTS := reset back-to-back wrap race both lapped carry random
 RING_TARGETS := $(addprefix test-ring-,$(RING_TESTS))
 RING_LIST = dv/unit/ring/ring.f
 

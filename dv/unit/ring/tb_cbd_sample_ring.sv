@@ -400,6 +400,25 @@ module tb_cbd_sample_ring;
       fail($sformatf("%0d of 205 lapped near the boundary", lapped_seen));
   endtask
 
+  task automatic test_carry();
+    // Across the steps of the upper count bits, at 2^16 and 2^17 samples, with lapped reads at
+    // the boundary while the count steps
+    for (int crossing = 1; crossing <= 2; crossing++) begin
+      stream(crossing == 1 ? 0 : 1, longint'(crossing) * 65536 - 40 - sent);
+      input_gap = 1;
+      for (int n = 0; n < 80; n++) begin
+        queue_index[n%2].push_back(sent - Depth + longint'(n % 4) - 1);
+        step();
+        while (req_valid[Scan] || req_valid[Fetch] || queue_index[n%2].size() > 0) step();
+      end
+      input_gap = -1;
+      drain();
+      if (sent < longint'(crossing) * 65536 + 20)
+        fail($sformatf("stream stopped at %0d before the step at %0d", sent, crossing * 65536));
+    end
+    if (lapped_seen < 20) fail($sformatf("only %0d lapped responses at the steps", lapped_seen));
+  endtask
+
   task automatic test_random();
     for (int round = 0; round < 200; round++) begin
       input_gap = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(0, 12);
@@ -436,6 +455,7 @@ module tb_cbd_sample_ring;
       "race": test_race();
       "both": test_both();
       "lapped": test_lapped();
+      "carry": test_carry();
       "random": test_random();
       default: $fatal(1, "tb_cbd_sample_ring: unknown test %s", test);
     endcase
