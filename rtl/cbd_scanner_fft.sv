@@ -52,6 +52,9 @@ module cbd_scanner_fft #(
   localparam int unsigned RotatedW = SumW - TwiddleShift;
   localparam int unsigned UpperW = RotatedW + 1;
   localparam int unsigned FillW = AddrW + 1;  // counts 0 to 256
+  localparam int unsigned HalfW = AddrW - 1;  // frames start every 128 samples
+  localparam int unsigned BaseW = CountW - HalfW;
+  localparam int unsigned BaseLowW = BaseW / 2;
   localparam int unsigned Credits = 2;
 
   typedef enum logic [1:0] {
@@ -78,8 +81,24 @@ module cbd_scanner_fft #(
 
   assign ring_req_valid_o = (state_q == FftLoad) && !requested_q[AddrW] &&
                             (in_flight_q < 2'(Credits));
-  assign ring_req_o.index = base_i + CountW'(requested_q);
   assign grant = ring_req_valid_o && ring_req_ready_i;
+
+  // The base is a multiple of half a frame, so a request index is the base or the next half-frame
+  // step above the low bits of the request count. This keeps a long sum out of the ring's grant.
+  // The next step is formed over two cycles, low half and then high half with its carry, and is
+  // first used 128 requests after the start.
+  logic [BaseLowW:0] next_low_q;  // with the carry on top
+  logic [BaseW-1:BaseLowW] next_high_q;
+
+  always_ff @(posedge clk_i) begin
+    next_low_q  <= {1'b0, base_i[HalfW+:BaseLowW]} + 1'b1;
+    next_high_q <= base_i[CountW-1:HalfW+BaseLowW] + (BaseW - BaseLowW)'(next_low_q[BaseLowW]);
+  end
+
+  assign ring_req_o.index = {
+    requested_q[HalfW] ? {next_high_q, next_low_q[BaseLowW-1:0]} : base_i[CountW-1:HalfW],
+    requested_q[HalfW-1:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,6 +188,17 @@ module cbd_scanner_fft #(
   always_ff @(posedge clk_i) begin
     if (window_busy && !window_q_phase_q) begin
       windowed_i_q <= window_value;
+    end
+  end
+
+  // The coefficient is looked up a sample ahead, which keeps the table off the multiplier's path
+  logic [ValueW-1:0] hann_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      hann_q <= HANN[0];
+    end else if (consume) begin
+      hann_q <= HANN[window_index+1'b1];
     end
   end
 
@@ -315,7 +345,7 @@ module cbd_scanner_fft #(
     ram_addr_o  = addr_a;
     ram_wdata_o = out_a_q;
     mul_a_o     = OperandW'(queue_head.i);
-    mul_b_o     = {1'b0, HANN[window_index]};
+    mul_b_o     = {1'b0, hann_q};
     if (state_q == FftLoad) begin
       if (window_q_phase_q) begin
         mul_a_o = OperandW'(queue_head.q);
@@ -375,6 +405,11 @@ module cbd_scanner_fft #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ring_rsp_valid_i |-> state_q == FftLoad && queue_count_q < 2'(Credits))
   else $error("cbd_scanner_fft: ring response without a request or queue space");
+
+  request_index_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ring_req_valid_o |-> ring_req_o.index == base_i + CountW'(requested_q))
+  else $error("cbd_scanner_fft: request index %0d off the frame base", ring_req_o.index);
 
   credits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= 2'(Credits))
