@@ -119,11 +119,51 @@ module cbd_front #(
   assign fetch_last_response = ring_rsp_valid_i && response_count_q == (JobShift + 1)'(JobSamples - 1);
   assign fetch_done = fetch_active && (!fetch_job || fetch_last_response);
 
-  assign ring_req_valid_o = fetch_active && fetch_job && !request_count_q[JobShift];
+  // The read index is the start plus the request count. Only its low bits are summed in the
+  // request cycle, and the part above them takes the start's next value on a carry. That value
+  // is formed over two cycles, low half and then high half, after each change of the fetch slot,
+  // and a read that needs it waits until it has settled.
+  localparam int unsigned UpperW = CountW - JobShift;
+  localparam int unsigned UpperLowW = UpperW / 2;
+  localparam int unsigned UpperHighW = UpperW - UpperLowW;
+
+  logic [CountW-1:0] fetch_start;
+  logic [JobShift:0] low_sum;  // with the carry on top
+  logic [UpperLowW:0] next_low_q;  // with the carry on top
+  logic [UpperW-1:UpperLowW] next_high_q;
+  logic [UpperW-1:0] fetch_next;
+  logic [1:0] settle_q;  // cycles since the fetch slot changed, up to 2
+  logic next_ready;
+
+  assign fetch_start = slot_token_q[fetch_ptr_q].start;
+  assign low_sum = {1'b0, fetch_start[JobShift-1:0]} + {1'b0, request_count_q[JobShift-1:0]};
+  assign next_ready = settle_q == 2'd2;
+
+  always_ff @(posedge clk_i) begin
+    next_low_q  <= {1'b0, fetch_start[JobShift+:UpperLowW]} + 1'b1;
+    next_high_q <= fetch_start[CountW-1:JobShift+UpperLowW] + UpperHighW'(next_low_q[UpperLowW]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (fetch_done || (token_fire && accept_ptr_q == fetch_ptr_q)) begin
+      settle_q <= '0;
+    end else if (!next_ready) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign ring_req_valid_o = fetch_active && fetch_job && !request_count_q[JobShift] &&
+      (!low_sum[JobShift] || next_ready);
+
+  assign fetch_next = {next_high_q, next_low_q[UpperLowW-1:0]};
 
   always_comb begin
     ring_req_o = '0;
-    ring_req_o.index = slot_token_q[fetch_ptr_q].start + CountW'(request_count_q[JobShift-1:0]);
+    ring_req_o.index = {
+      low_sum[JobShift] ? fetch_next : fetch_start[CountW-1:JobShift], low_sum[JobShift-1:0]
+    };
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,6 +327,11 @@ module cbd_front #(
   ring_req_stable_a :
   assert property (ring_req_valid_o && !ring_req_ready_i |=> $stable(ring_req_o))
   else $error("cbd_front: ring read changed before ready");
+
+  ring_req_index_a :
+  assert property (ring_req_valid_o |->
+                   ring_req_o.index == fetch_start + CountW'(request_count_q[JobShift-1:0]))
+  else $error("cbd_front: ring read index %0d off the job start", ring_req_o.index);
 
   ring_rsp_expected_a :
   assert property (ring_rsp_valid_i |-> fetch_active && fetch_job &&
