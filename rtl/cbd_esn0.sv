@@ -198,19 +198,10 @@ module cbd_esn0 #(
 
   // SQUARER
 
-  // One squarer serves I and Q of the registered pair in turn, and Sa last. The operand is split
-  // at bit 12 and its three partial products are registered in place of the operand, so that
-  // the square is formed over two cycles with the same latency.
-  localparam int unsigned SplitW = SumW / 2;
-
-  logic signed [    SumW-1:0] square_in;
-  logic signed [  SplitW-1:0] square_high;
-  logic        [  SplitW-1:0] square_low;
-  logic        [2*SplitW-1:0] high_high_q;  // high part squared
-  logic signed [  2*SplitW:0] high_low_q;  // high part times low part
-  logic        [2*SplitW-1:0] low_low_q;  // low part squared
-  logic signed [  LogInW-1:0] high_low_wide;
-  logic        [  LogInW-1:0] square;
+  // One squarer serves I and Q of the registered pair in turn, and Sa last
+  logic signed [  SumW-1:0] square_in;
+  logic signed [  SumW-1:0] square_in_q;
+  logic        [LogInW-1:0] square;
 
   always_comb begin
     if (step_q == StepSquare) begin
@@ -222,17 +213,14 @@ module cbd_esn0 #(
     end
   end
 
-  assign square_high = square_in[SumW-1:SplitW];
-  assign square_low = square_in[SplitW-1:0];
-  assign high_low_wide = LogInW'(high_low_q);
-  assign square = (LogInW'(high_high_q) << (2 * SplitW)) + (high_low_wide << (SplitW + 1)) +
-                  LogInW'(low_low_q);
+  assign square = LogInW'(square_in_q * square_in_q);
 
-  // The projection is registered before its product, and every product before its sum
+  // Operands are registered before the products and products before the sums, so no product
+  // shares a cycle with a selection or an adder
   logic signed [   SumW-1:0] term_q;
   logic        [ LogInW-1:0] square_q;
-  logic                      form_i_q;  // proj_q and the partial products hold the I entry
-  logic                      form_q_q;  // the partial products hold the Q entry
+  logic                      form_i_q;  // proj_q and square_in_q hold the I operands of an entry
+  logic                      form_q_q;  // square_in_q holds the Q operand of an entry
   logic                      add_i_q;  // term_q and square_q hold the I terms of an entry
   logic                      add_q_q;  // square_q holds the Q term of an entry
 
@@ -301,9 +289,7 @@ module cbd_esn0 #(
       esn0_q      <= '0;
       done_q      <= 1'b0;
       proj_q      <= '0;
-      high_high_q <= '0;
-      high_low_q  <= '0;
-      low_low_q   <= '0;
+      square_in_q <= '0;
       term_q      <= '0;
       square_q    <= '0;
       form_i_q    <= 1'b0;
@@ -315,9 +301,7 @@ module cbd_esn0 #(
     end else begin
       done_q      <= 1'b0;
       proj_q      <= signed_proj;
-      high_high_q <= (2 * SplitW)'(square_high * square_high);
-      high_low_q  <= square_high * $signed({1'b0, square_low});
-      low_low_q   <= square_low * square_low;
+      square_in_q <= square_in;
       term_q      <= term;
       square_q    <= square;
       form_i_q    <= busy_q && sum_i_step;
