@@ -254,6 +254,9 @@ module cbd_scanner_bins #(
   logic signed [  DiffW-1:0] floor_diff;
   logic signed [  DiffW-1:0] floor_step;
   logic signed [  DiffW-1:0] floor_step_q;
+  logic        [  PoolW-1:0] pool_window;
+  logic        [  PoolW-1:0] pool_window_q;  // window part of the five-bin sum
+  logic        [ PowerW-1:0] pool_incoming_q;  // incoming part of the five-bin sum
   logic        [  PoolW-1:0] pooled;
   logic        [ PowerW-1:0] pooled_q;  // five-bin sum of the next center, divided by 8
   logic        [  DiffW-1:0] double_sum;
@@ -298,15 +301,15 @@ module cbd_scanner_bins #(
   assign frozen = near && (LearnW'(new_hot) <= cfg_i.freeze_max);
   assign floor_diff = DiffW'(target_q) - DiffW'(center.floor);
   assign floor_step = floor_diff >>> cfg_i.floor_shift;
-  assign new_floor = !floor_valid ? target_q :
-                     frozen ? center.floor : PowerW'(DiffW'(center.floor) + floor_step_q);
+  assign new_floor = !floor_valid ? target_q : PowerW'(DiffW'(center.floor) + floor_step_q);
 
   // Floor target of the entry that becomes the center at the next shift. While learning it is
   // the five-bin sum, held to at most twice the bin's own sum, so that a strong tone does not
-  // raise the floors of its neighbours.
-  assign pooled = PoolW'(incoming.sum) + (PoolW'(window_q[0].sum) << 1) +
-                  (PoolW'(window_q[1].sum) << 1) + (PoolW'(window_q[2].sum) << 1) +
-                  PoolW'(window_q[3].sum);
+  // raise the floors of its neighbours. The sum is taken over phases 1 and 2, because its inputs
+  // hold still from phase 1 on.
+  assign pool_window = (PoolW'(window_q[0].sum) << 1) + (PoolW'(window_q[1].sum) << 1) +
+                       (PoolW'(window_q[2].sum) << 1) + PoolW'(window_q[3].sum);
+  assign pooled = pool_window_q + PoolW'(pool_incoming_q);
   assign double_sum = DiffW'(window_q[1].sum) << 1;
   assign learn_target = (DiffW'(pooled_q) > double_sum) ? PowerW'(double_sum) : pooled_q;
   assign slope = DiffW'(window_q[1].sum) - DiffW'(window_q[3].sum);
@@ -324,12 +327,14 @@ module cbd_scanner_bins #(
   end
 
   // The floor step is formed in phase 0 and added in phase 1, which keeps the subtraction, the
-  // shift and the addition off one path. The window holds still from phase 0 to phase 3.
+  // shift and the addition off one path. A frozen floor takes a step of zero, decided in phase 0,
+  // so the freeze test is not in front of the adder. The window holds still from phase 0 to
+  // phase 3.
   always_ff @(posedge clk_i) begin
     if (state_q == BinsSlots) begin
       if (phase_q == 2'd0) begin
         shoulder_q   <= scaled;
-        floor_step_q <= floor_step;
+        floor_step_q <= frozen ? '0 : floor_step;
       end
       if (phase_q == 2'd1) begin
         hot_q             <= new_hot;
@@ -337,6 +342,8 @@ module cbd_scanner_bins #(
         slope_negative_q  <= slope[DiffW-1];
         slope_magnitude_q <= PowerW'(slope[DiffW-1] ? -slope : slope);
         curvature_q       <= curvature;
+        pool_window_q     <= pool_window;
+        pool_incoming_q   <= incoming.sum;
       end
       if (phase_q == 2'd2) begin
         pooled_q <= PowerW'(pooled >> 3);
