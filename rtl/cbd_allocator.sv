@@ -208,34 +208,41 @@ module cbd_allocator #(
 
   // MERGE COMPARE AND FREE ENTRY
 
-  logic [NumEntries-1:0] match;
-  logic                  match_hit;
-  logic [NumEntries-1:0] match_first;
-  logic                  free_hit;
-  logic [NumEntries-1:0] free_first;
+  logic        [NumEntries-1:0] match;
+  logic                         match_hit;
+  logic        [NumEntries-1:0] match_first;
+  logic                         free_hit;
+  logic        [NumEntries-1:0] free_first;
+
+  // The distance is tested against both signs of the radius, which needs no negation of the
+  // difference
+  logic signed [       ToneW:0] radius;
+
+  assign radius = (ToneW + 1)'(radius_q);
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       logic signed [ToneW:0] difference;
-      logic [ToneW:0] distance;
       difference = (ToneW + 1)'(peak_tone_q) - (ToneW + 1)'(tones_q[e].tone);
-      distance   = difference[ToneW] ? -difference : difference;
-      match[e]   = (tones_q[e].state != EntryFree) && (distance <= (ToneW + 1)'(radius_q));
+      match[e] = (tones_q[e].state != EntryFree) && (difference <= radius) &&
+          (difference >= -radius);
     end
   end
 
   // The lowest match and the lowest free entry are kept one-hot, so that no entry is ever
-  // selected by an index past the end of the 48-entry table.
+  // selected by an index past the end of the 48-entry table. The match takes each entry's
+  // lower entries as one OR, which avoids a 48-stage priority chain.
   always_comb begin
-    match_hit   = 1'b0;
-    match_first = '0;
-    free_hit    = 1'b0;
-    free_first  = '0;
+    match_hit = |match;
+    for (int e = 0; e < NumEntries; e++) begin
+      match_first[e] = match[e] && !(|(match & ((NumEntries'(1) << e) - 1'b1)));
+    end
+  end
+
+  always_comb begin
+    free_hit   = 1'b0;
+    free_first = '0;
     for (int e = NumEntries - 1; e >= 0; e--) begin
-      if (match[e]) begin
-        match_hit   = 1'b1;
-        match_first = NumEntries'(1) << e;
-      end
       if (tones_q[e].state == EntryFree) begin
         free_hit   = 1'b1;
         free_first = NumEntries'(1) << e;
