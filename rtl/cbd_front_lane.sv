@@ -82,6 +82,21 @@ module cbd_front_lane #(
     return rounded[MfW-1:0];
   endfunction
 
+  // The accumulator sum is split in two halves, and the upper half is formed for both carries of
+  // the lower one, so that no carry runs the whole width in one cycle.
+  localparam int unsigned AccLowW = AccW / 2;
+  localparam int unsigned AccHighW = AccW - AccLowW;
+
+  function automatic acc_t accumulate(acc_t acc, acc_t addend);
+    logic [AccLowW:0] low;  // with the carry on top
+    logic [AccHighW-1:0] high;
+    logic [AccHighW-1:0] high_carried;
+    low = {1'b0, acc[AccLowW-1:0]} + {1'b0, addend[AccLowW-1:0]};
+    high = acc[AccW-1:AccLowW] + addend[AccW-1:AccLowW];
+    high_carried = acc[AccW-1:AccLowW] + addend[AccW-1:AccLowW] + 1'b1;
+    return {low[AccLowW] ? high_carried : high, low[AccLowW-1:0]};
+  endfunction
+
   // CONTEXT STATE
 
   // The DDS words sit in flops because a frequency update is a pulse that must land in its own
@@ -532,8 +547,8 @@ module cbd_front_lane #(
   acc_t sum_q;
 
   // The first tap loads the product, so the choice follows the adder and not the reverse
-  assign sum_i = acc_i_q + AccW'(product0_q);
-  assign sum_q = acc_q_q + AccW'(product1_q);
+  assign sum_i = accumulate(acc_i_q, AccW'(product0_q));
+  assign sum_q = accumulate(acc_q_q, AccW'(product1_q));
 
   always_ff @(posedge clk_i) begin
     if (c_decim_q) begin
