@@ -112,7 +112,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - the same runs on 80 bursts per point from 6 dB to 8.5 dB (9 dB for OQPSK) in 0.5 dB steps, 1,000 acquisition bursts per rate
      - the targets of ``curves`` except the bursts per point
    * - ``test-ring-*``
-     - reset, back-to-back input, lookback straddling the wrap, reads racing the write, two clients, lapped flag, random traffic, macro build
+     - reset, back-to-back input, lookback straddling the wrap, reads racing the write, two clients, lapped flag, count steps at 2^16 and 2^17 samples with lapped reads, random traffic, macro build
      - read at the write count, both clients waiting
    * - ``test-scanner-*``, ``test-divider``
      - tones on and between bins, learning, silence, floor freeze, late frames, several tones, divider against integer division
