@@ -45,6 +45,8 @@ module cbd_sram_2p #(
     parameter int unsigned Width = 32
 ) (
     input  logic                     clk_i,
+    input  logic                     free_clk_i,  // feeds the row gates of a flop array
+    input  logic                     test_en_i,
     input  logic                     wen_i,
     input  logic [$clog2(Depth)-1:0] waddr_i,
     input  logic [        Width-1:0] wdata_i,
@@ -79,6 +81,12 @@ module cbd_sram_2p #(
   localparam bit UseMacro = 1'b0;
 `endif
 
+  // Rows get clock gates in the arrays that stay in flops in the macro build. A larger flop
+  // array only stands in for a macro in simulation, and gates on its thousands of rows would
+  // make the simulation many times slower.
+  localparam int unsigned RowGateMaxBits = 4096;
+  localparam bit RowGates = (Depth * Width) <= RowGateMaxBits;
+
   if (Depth < 2) begin : g_depth_error
     $error("cbd_sram_2p: Depth must be at least 2");
   end
@@ -90,9 +98,38 @@ module cbd_sram_2p #(
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
-    always_ff @(posedge clk_i) begin
-      if (wen_i) begin
-        mem_q[waddr_i] <= wdata_i;
+    if (RowGates) begin : g_gated
+      // One gate per row, opened by the write of that row
+      for (genvar r = 0; r < Depth; r++) begin : g_row
+        logic [Width-1:0] row_q;
+        logic             row_write;
+        logic             row_clk;
+
+        assign row_write = wen_i && waddr_i == AddrWidth'(r);
+
+        cbd_clock_gate u_gate (
+            .clk_i    (free_clk_i),
+            .en_i     (row_write),
+            .test_en_i(test_en_i),
+            .clk_o    (row_clk)
+        );
+
+        always_ff @(posedge row_clk) begin
+          if (row_write) begin
+            row_q <= wdata_i;
+          end
+        end
+
+        assign mem_q[r] = row_q;
+      end
+    end else begin : g_plain
+      logic unused_gate_inputs;
+      assign unused_gate_inputs = ^{free_clk_i, test_en_i};
+
+      always_ff @(posedge clk_i) begin
+        if (wen_i) begin
+          mem_q[waddr_i] <= wdata_i;
+        end
       end
     end
 
@@ -104,6 +141,9 @@ module cbd_sram_2p #(
 
     assign rdata_o = rdata_q;
   end else begin : g_macro
+    logic unused_gate_inputs;
+    assign unused_gate_inputs = ^{free_clk_i, test_en_i};
+
 `ifdef CBD_SRAM_MACROS
     if (MacroWidth == 0) begin : g_shape_error
       $error("cbd_sram_2p: no SRAM macro for Depth %0d Width %0d", Depth, Width);
@@ -164,6 +204,18 @@ module cbd_sram_2p #(
   // ASSERTIONS
 
 `ifndef SYNTHESIS
+`ifdef CBD_GATES_OPEN
+  if (!UseMacro && RowGates) begin : g_row_check
+    for (genvar r = 0; r < Depth; r++) begin : g_row
+      row_hold_a :
+      assert property (@(posedge free_clk_i) !g_flops.g_gated.g_row[r].row_write |=> $stable(
+          g_flops.mem_q[r]
+      ))
+      else $error("cbd_sram_2p: row %0d changed without a write", r);
+    end
+  end
+`endif
+
   if (Depth != 2 ** AddrWidth) begin : g_addr_range_check
     waddr_in_range_a :
     assert property (@(posedge clk_i) wen_i |-> waddr_i < AddrWidth'(Depth))

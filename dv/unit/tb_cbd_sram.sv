@@ -96,12 +96,14 @@ module tb_cbd_sram;
         .Depth(Depth),
         .Width(Width)
     ) u_dut (
-        .clk_i  (clk),
-        .en_i   (en),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata),
-        .rdata_o(rdata)
+        .clk_i     (clk),
+        .free_clk_i(clk),
+        .test_en_i (1'b0),
+        .en_i      (en),
+        .we_i      (we),
+        .addr_i    (addr),
+        .wdata_i   (wdata),
+        .rdata_o   (rdata)
     );
 
     logic [Width-1:0] model[Depth];
@@ -204,13 +206,15 @@ module tb_cbd_sram;
         .Depth(Depth),
         .Width(Width)
     ) u_dut (
-        .clk_i  (clk),
-        .wen_i  (wen),
-        .waddr_i(waddr),
-        .wdata_i(wdata),
-        .ren_i  (ren),
-        .raddr_i(raddr),
-        .rdata_o(rdata)
+        .clk_i     (clk),
+        .free_clk_i(clk),
+        .test_en_i (1'b0),
+        .wen_i     (wen),
+        .waddr_i   (waddr),
+        .wdata_i   (wdata),
+        .ren_i     (ren),
+        .raddr_i   (raddr),
+        .rdata_o   (rdata)
     );
 
     logic [Width-1:0] model[Depth];
