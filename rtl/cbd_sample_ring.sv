@@ -6,8 +6,9 @@ module cbd_sample_ring #(
     parameter type rsp_t = cbd_pkg::ring_rsp_t
 ) (
     input logic clk_i,
+    input logic test_en_i,
     // verilator lint_off SYNCASYNCNET
-    input logic rst_ni, // also disables the assertions
+    input logic rst_ni,  // also disables the assertions
     // verilator lint_on SYNCASYNCNET
 
     // Sample input
@@ -18,6 +19,7 @@ module cbd_sample_ring #(
     // Sample count and frame tick
     output logic [cbd_pkg::CountW-1:0] count_o,
     output logic                       tick_o,
+    output logic                       tick_due_o,  // the next accepted sample is a tick
     output logic [cbd_pkg::FrameW-1:0] frame_o,
 
     // Scanner reads
@@ -104,9 +106,10 @@ module cbd_sample_ring #(
   // Sample 128 f + 255 is the last of frame f, so the tick falls on a count of 127 modulo 128
   // from the second frame step on
   assign tick_due = (&count_q[FrameStepW-1:0]) && (|count_q[CountW-1:FrameStepW]);
-  assign tick_o   = accept && tick_due;
-  assign frame_o  = count_q[FrameStepW+:FrameW] - 1'b1;
-  assign count_o  = count_q;
+  assign tick_o = accept && tick_due;
+  assign tick_due_o = tick_due;
+  assign frame_o = count_q[FrameStepW+:FrameW] - 1'b1;
+  assign count_o = count_q;
 
   // READ ARBITER
 
@@ -165,12 +168,14 @@ module cbd_sample_ring #(
       .Depth(Depth),
       .Width(WordW)
   ) u_ram (
-      .clk_i  (clk_i),
-      .en_i   (ram_en),
-      .we_i   (write_q),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i     (clk_i),
+      .free_clk_i(clk_i),
+      .test_en_i (test_en_i),
+      .en_i      (ram_en),
+      .we_i      (write_q),
+      .addr_i    (ram_addr),
+      .wdata_i   (ram_wdata),
+      .rdata_o   (ram_rdata)
   );
 
   // RESPONSES

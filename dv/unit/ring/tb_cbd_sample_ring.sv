@@ -38,12 +38,14 @@ module tb_cbd_sample_ring;
 
   cbd_sample_ring u_dut (
       .clk_i            (clk),
+      .test_en_i        (1'b0),
       .rst_ni           (rst_n),
       .s_axis_tvalid_i  (s_valid),
       .s_axis_tready_o  (s_ready),
       .s_axis_tdata_i   (s_data),
       .count_o          (count),
       .tick_o           (tick),
+      .tick_due_o       (),
       .frame_o          (frame),
       .scan_req_valid_i (req_valid[Scan]),
       .scan_req_ready_o (req_ready[Scan]),
