@@ -5,6 +5,8 @@ module cbd_scheduler #(
     parameter type token_t = cbd_pkg::token_t
 ) (
     input logic clk_i,
+    input logic free_clk_i,  // feeds the bank gates
+    input logic test_en_i,
     input logic rst_ni,
 
     input logic [cbd_pkg::CountW-1:0] write_count_i,
@@ -127,6 +129,16 @@ module cbd_scheduler #(
     end
   end
 
+  // Less one, with each bit flipped where every lower bit is zero. Written out so that no bit
+  // waits on a borrow chain through the bits below it.
+  function automatic logic [CountW-LagW-1:0] less_one(logic [CountW-LagW-1:0] value);
+    logic [CountW-LagW-1:0] below;
+    for (int i = 0; i < CountW - LagW; i++) begin
+      below = ((CountW - LagW)'(1) << i) - 1'b1;
+      less_one[i] = value[i] ^ ((value & below) == '0);
+    end
+  endfunction
+
   function automatic ctx_t lowest_set(logic [Contexts-1:0] bits);
     lowest_set = '0;
     for (int c = Contexts - 1; c >= 0; c--) begin
@@ -145,7 +157,9 @@ module cbd_scheduler #(
   logic pending_valid_q;
   ctx_t pending_ctx_q;
   logic pending_abort_q;
-  logic [CountW-1:0] issue_count_q;  // write count at the grant
+  logic [CountW-LagW-1:0] issue_high_q;  // write count at the grant, high bits
+  logic [CountW-LagW-1:0] issue_borrow_high_q;  // the same less one
+  logic [LagW-1:0] issue_low_q;
   logic token_valid_q;
   token_t token_q;
   logic out_free;
@@ -170,7 +184,9 @@ module cbd_scheduler #(
       pending_valid_q <= 1'b0;
       pending_ctx_q <= '0;
       pending_abort_q <= 1'b0;
-      issue_count_q <= '0;
+      issue_high_q <= '0;
+      issue_borrow_high_q <= '1;
+      issue_low_q <= '0;
       last_q <= ctx_t'(Contexts - 1);
     end else begin
       if (pending_free) begin
@@ -179,7 +195,9 @@ module cbd_scheduler #(
       if (issue) begin
         pending_ctx_q <= grant;
         pending_abort_q <= issue_abort;
-        issue_count_q <= write_count_i;
+        issue_high_q <= write_count_i[CountW-1:LagW];
+        issue_borrow_high_q <= less_one(write_count_i[CountW-1:LagW]);
+        issue_low_q <= write_count_i[LagW-1:0];
         last_q <= grant;
       end
     end
@@ -190,16 +208,14 @@ module cbd_scheduler #(
   // A job's first sample lies less than the abort lag behind the write count at the grant. Its
   // low bits are the kept start plus the read position, and its high bits those of the write
   // count, less one where the low bits wrapped. The context's start and offset hold still while
-  // its token is in flight.
+  // its token is in flight. Both high parts are formed at the grant, so the borrow only selects.
   logic [LagW-1:0] pending_first;
   logic pending_borrow;
-  logic [CountW-LagW-1:0] issue_high;
   token_t pending_token;
 
   assign pending_first = start_q[pending_ctx_q] +
       LagW'({offset_q[pending_ctx_q] - 1'b1, JobShift'(0)});
-  assign pending_borrow = issue_count_q[LagW-1:0] < pending_first;
-  assign issue_high = issue_count_q[CountW-1:LagW];
+  assign pending_borrow = issue_low_q < pending_first;
 
   always_comb begin
     pending_token = '0;
@@ -208,7 +224,7 @@ module cbd_scheduler #(
       pending_token.kind = TokAbort;
     end else begin
       pending_token.kind  = TokJob;
-      pending_token.start = {pending_borrow ? issue_high - 1'b1 : issue_high, pending_first};
+      pending_token.start = {pending_borrow ? issue_borrow_high_q : issue_high_q, pending_first};
     end
   end
 
@@ -222,13 +238,21 @@ module cbd_scheduler #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (out_free) begin
-      if (pending_valid_q) begin
-        token_q <= pending_token;
-      end else if (init_fire) begin
-        token_q <= init_token_i;
-      end
+  logic token_write;
+  logic token_clk;
+
+  assign token_write = out_free && (pending_valid_q || init_fire);
+
+  cbd_clock_gate u_token_gate (
+      .clk_i    (free_clk_i),
+      .en_i     (token_write),
+      .test_en_i(test_en_i),
+      .clk_o    (token_clk)
+  );
+
+  always_ff @(posedge token_clk) begin
+    if (token_write) begin
+      token_q <= pending_valid_q ? pending_token : init_token_i;
     end
   end
 
@@ -270,11 +294,6 @@ module cbd_scheduler #(
       live_q <= '0;
       changed_q <= '0;
       count_lsb_q <= 1'b0;
-      for (int c = 0; c < Contexts; c++) begin
-        start_q[c]   <= '0;
-        offset_q[c]  <= '0;
-        catchup_q[c] <= '0;
-      end
     end else begin
       changed_q   <= init_hit | issue_hit;
       count_lsb_q <= write_count_i[0];
@@ -286,9 +305,6 @@ module cbd_scheduler #(
           finishing_q[c] <= 1'b0;
           overrun_q[c] <= 1'b0;
           live_q[c] <= 1'b0;
-          start_q[c] <= init_token_i.start[LagW-1:0];
-          offset_q[c] <= '0;
-          catchup_q[c] <= write_count_i[CatchupW-1:0];
         end else begin
           if (issue_hit[c]) begin
             in_flight_q[c] <= 1'b1;
@@ -296,8 +312,6 @@ module cbd_scheduler #(
             if (issue_abort) begin
               finishing_q[c] <= 1'b1;
               overrun_q[c]   <= 1'b0;
-            end else begin
-              offset_q[c] <= offset_q[c] + 1'b1;
             end
           end else if (retire_hit[c]) begin
             in_flight_q[c] <= 1'b0;
@@ -310,7 +324,6 @@ module cbd_scheduler #(
           end
           if (live_hit[c]) begin
             live_q[c] <= 1'b1;
-            catchup_q[c] <= catchup_new;
           end
           if (release_hit[c]) begin
             busy_q[c] <= 1'b0;
@@ -319,6 +332,80 @@ module cbd_scheduler #(
         end
       end
     end
+  end
+
+  // CONTEXT BANKS
+
+  // Each context's start, offset and catch-up sit on gates of their own, opened by the init or
+  // by the step that changes them.
+  logic [Contexts-1:0] start_write;
+  logic [Contexts-1:0] offset_write;
+  logic [Contexts-1:0] catchup_write;
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_bank
+    logic [LagW-1:0] context_start_q;
+    logic [OffsetW-1:0] context_offset_q;
+    logic [CatchupW-1:0] context_catchup_q;
+    logic start_clk;
+    logic offset_clk;
+    logic catchup_clk;
+
+    assign start_write[c]   = init_hit[c];
+    assign offset_write[c]  = init_hit[c] || issue_hit[c];
+    assign catchup_write[c] = init_hit[c] || live_hit[c];
+
+    cbd_clock_gate u_start_gate (
+        .clk_i    (free_clk_i),
+        .en_i     (start_write[c]),
+        .test_en_i(test_en_i),
+        .clk_o    (start_clk)
+    );
+
+    cbd_clock_gate u_offset_gate (
+        .clk_i    (free_clk_i),
+        .en_i     (offset_write[c]),
+        .test_en_i(test_en_i),
+        .clk_o    (offset_clk)
+    );
+
+    cbd_clock_gate u_catchup_gate (
+        .clk_i    (free_clk_i),
+        .en_i     (catchup_write[c]),
+        .test_en_i(test_en_i),
+        .clk_o    (catchup_clk)
+    );
+
+    always_ff @(posedge start_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        context_start_q <= '0;
+      end else if (start_write[c]) begin
+        context_start_q <= init_token_i.start[LagW-1:0];
+      end
+    end
+
+    always_ff @(posedge offset_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        context_offset_q <= '0;
+      end else if (offset_write[c]) begin
+        if (init_hit[c]) begin
+          context_offset_q <= '0;
+        end else if (!issue_abort) begin
+          context_offset_q <= context_offset_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge catchup_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        context_catchup_q <= '0;
+      end else if (catchup_write[c]) begin
+        context_catchup_q <= init_hit[c] ? write_count_i[CatchupW-1:0] : catchup_new;
+      end
+    end
+
+    assign start_q[c]   = context_start_q;
+    assign offset_q[c]  = context_offset_q;
+    assign catchup_q[c] = context_catchup_q;
   end
 
   // STATUS OUTPUTS
@@ -488,6 +575,33 @@ module cbd_scheduler #(
   release_busy_a :
   assert property (release_i |-> busy_q[release_ctx_i])
   else $error("cbd_scheduler: release of idle context %0d", release_ctx_i);
+
+  // Register banks. Each gate takes its write as enable, so the checks are on the hold, in the
+  // runs with the gates forced open.
+`ifdef CBD_GATES_OPEN
+  token_hold_a :
+  assert property (@(posedge free_clk_i) !token_write |=> $stable(token_q))
+  else $error("cbd_scheduler: token register changed without a write");
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_bank_check
+    start_hold_a :
+    assert property (@(posedge free_clk_i) !start_write[c] |=> $stable(start_q[c]))
+    else $error("cbd_scheduler: start of context %0d changed without a write", c);
+
+    offset_hold_a :
+    assert property (@(posedge free_clk_i) !offset_write[c] |=> $stable(offset_q[c]))
+    else $error("cbd_scheduler: offset of context %0d changed without a write", c);
+
+    catchup_hold_a :
+    assert property (@(posedge free_clk_i) !catchup_write[c] |=> $stable(catchup_q[c]))
+    else $error("cbd_scheduler: catch-up of context %0d changed without a write", c);
+  end
+`endif
+
+  // Any bank gate open, for the domain check of the top level
+  logic bank_open;
+
+  assign bank_open = token_write || |start_write || |offset_write || |catchup_write;
 
   for (genvar c = 0; c < Contexts; c++) begin : g_grant_bound
     grant_within_a :

@@ -27,14 +27,15 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-tokens: read_slang -DSYNTHESIS -DFORMAL_INDUCTION cbd_pkg.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
-pointers: read_slang -DSYNTHESIS -DFORMAL_INDUCTION -DCHECK_POINTERS -DFORMAL_TWO_CONTEXTS cbd_pkg.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
-bmc: read_slang -DSYNTHESIS -DCHECK_POINTERS -DFORMAL_TWO_CONTEXTS cbd_pkg.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
-bmc_tokens: read_slang -DSYNTHESIS cbd_pkg.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
-cover: read_slang -DSYNTHESIS cbd_pkg.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
+tokens: read_slang -DSYNTHESIS -DFORMAL_INDUCTION cbd_pkg.sv cbd_clock_gate.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
+pointers: read_slang -DSYNTHESIS -DFORMAL_INDUCTION -DCHECK_POINTERS -DFORMAL_TWO_CONTEXTS cbd_pkg.sv cbd_clock_gate.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
+bmc: read_slang -DSYNTHESIS -DCHECK_POINTERS -DFORMAL_TWO_CONTEXTS cbd_pkg.sv cbd_clock_gate.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
+bmc_tokens: read_slang -DSYNTHESIS cbd_pkg.sv cbd_clock_gate.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
+cover: read_slang -DSYNTHESIS cbd_pkg.sv cbd_clock_gate.sv cbd_scheduler.sv cbd_scheduler_formal.sv --top cbd_scheduler_formal
 prep -top cbd_scheduler_formal
 
 [files]
 rtl/cbd_pkg.sv
+formal/cbd_clock_gate.sv
 rtl/cbd_scheduler.sv
 formal/scheduler/cbd_scheduler_formal.sv

@@ -67,6 +67,8 @@ module cbd_scheduler_formal (
       .Cfg(FormalCfg)
   ) u_dut (
       .clk_i          (clk_i),
+      .free_clk_i     (clk_i),
+      .test_en_i      (1'b1),
       .rst_ni         (rst_ni),
       .write_count_i  (write_count_q),
       .init_valid_i   (init_valid_i),
@@ -317,6 +319,13 @@ module cbd_scheduler_formal (
 `ifdef FORMAL_INDUCTION
   localparam int unsigned LagW = PositionW + 1;
 
+  // The issue stage keeps the high part of the write count and that part less one
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !first_q) begin
+      issue_borrow_high_a : assert (u_dut.issue_borrow_high_q == u_dut.issue_high_q - 1'b1);
+    end
+  end
+
   for (genvar c = 0; c < Contexts; c++) begin : g_invariant
     logic [CountW-1:0] distance;
     logic [CountW-1:0] last_distance;
@@ -375,8 +384,8 @@ module cbd_scheduler_formal (
           pending_next_a : assert (next_q[c] == job_start_q[c] + CountW'(JobSamples));
           pending_offset_a : assert (u_dut.offset_q[c] != '0);
           pending_count_a :
-          assert (u_dut.issue_count_q >= job_start_q[c] + CountW'(JobSamples) &&
-                              u_dut.issue_count_q < job_start_q[c] + AbortLag);
+          assert ({u_dut.issue_high_q, u_dut.issue_low_q} >= job_start_q[c] + CountW'(JobSamples) &&
+                              {u_dut.issue_high_q, u_dut.issue_low_q} < job_start_q[c] + AbortLag);
         end
         if (at_pending) begin
           pending_kind_a : assert (!u_dut.pending_abort_q || finished_q[c]);

@@ -67,6 +67,8 @@ module tb_cbd_scheduler;
 
   cbd_scheduler u_scheduler (
       .clk_i          (pipe_clk),
+      .free_clk_i     (clk),
+      .test_en_i      (1'b0),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .init_valid_i   (init_valid),
@@ -89,6 +91,8 @@ module tb_cbd_scheduler;
 
   cbd_front u_front (
       .clk_i             (pipe_clk),
+      .free_clk_i        (clk),
+      .test_en_i         (1'b0),
       .rst_ni            (rst_n),
       .ram_enable_i      (pipe_ram_enable),
       .token_valid_i     (token_valid),
