@@ -9,6 +9,8 @@ module cbd_front #(
     parameter type freq_update_t = cbd_pkg::freq_update_t
 ) (
     input logic clk_i,
+    input logic free_clk_i,   // feeds the bank gates
+    input logic test_en_i,
     input logic rst_ni,
     input logic ram_enable_i,
 
@@ -155,11 +157,13 @@ module cbd_front #(
       .Depth(Slots * JobSamples),
       .Width($bits(sample_t))
   ) u_job_buffer (
-      .clk_i  (clk_i),
-      .wen_i  (ring_rsp_valid_i && ram_enable_i),
+      .clk_i(clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i(test_en_i),
+      .wen_i(ring_rsp_valid_i && ram_enable_i),
       .waddr_i({fetch_ptr_q, response_count_q[JobShift-1:0]}),
       .wdata_i(ring_rsp_i.sample),
-      .ren_i  (sample_read && ram_enable_i),
+      .ren_i(sample_read && ram_enable_i),
       .raddr_i({lane_ptr_q, sample_index}),
       .rdata_o(sample)
   );
@@ -182,6 +186,8 @@ module cbd_front #(
       .freq_update_t(freq_update_t)
   ) u_lane (
       .clk_i(clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i(test_en_i),
       .rst_ni(rst_ni),
       .ram_enable_i(ram_enable_i),
       .job_valid_i(lane_job_valid),

@@ -5,6 +5,8 @@ module cbd_front_lane #(
     parameter type freq_update_t = cbd_pkg::freq_update_t
 ) (
     input logic clk_i,
+    input logic free_clk_i,   // feeds the bank gates
+    input logic test_en_i,
     input logic rst_ni,
     input logic ram_enable_i,
 
@@ -193,11 +195,13 @@ module cbd_front_lane #(
       .Depth(Contexts),
       .Width(PhaseW)
   ) u_phase (
-      .clk_i  (clk_i),
-      .wen_i  (phase_write && ram_enable_i),
+      .clk_i(clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i(test_en_i),
+      .wen_i(phase_write && ram_enable_i),
       .waddr_i(phase_write_ctx),
       .wdata_i(phase_write_data),
-      .ren_i  (start_job && ram_enable_i),
+      .ren_i(start_job && ram_enable_i),
       .raddr_i(job_ctx_i),
       .rdata_o(phase_rdata)
   );
@@ -251,14 +255,30 @@ module cbd_front_lane #(
     add_delta_q   <= update_data_q.delta;
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < Contexts; c++) begin
-      if (start_init && job_ctx_i == ctx_t'(c)) begin
-        word_q[c] <= job_freq_i;
-      end else if (add_q && add_ctx_q == ctx_t'(c)) begin
-        word_q[c] <= add_word_q + add_delta_q;
+  logic [Contexts-1:0] word_write;
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_word
+    logic [PhaseW-1:0] context_word_q;
+    logic init_write;
+    logic word_clk;
+
+    assign init_write = start_init && job_ctx_i == ctx_t'(c);
+    assign word_write[c] = init_write || (add_q && add_ctx_q == ctx_t'(c));
+
+    cbd_clock_gate u_gate (
+        .clk_i    (free_clk_i),
+        .en_i     (word_write[c]),
+        .test_en_i(test_en_i),
+        .clk_o    (word_clk)
+    );
+
+    always_ff @(posedge word_clk) begin
+      if (word_write[c]) begin
+        context_word_q <= init_write ? job_freq_i : add_word_q + add_delta_q;
       end
     end
+
+    assign word_q[c] = context_word_q;
   end
 
   // SINE AND COSINE
@@ -581,11 +601,13 @@ module cbd_front_lane #(
       .Depth(Contexts * HistoryStride),
       .Width(PairW)
   ) u_history (
-      .clk_i  (clk_i),
-      .wen_i  (history_write && ram_enable_i),
+      .clk_i(clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i(test_en_i),
+      .wen_i(history_write && ram_enable_i),
       .waddr_i({ctx_q, HistoryAddrW'(c_sample_q - JobShift'(JobSamples - HistoryWords))}),
       .wdata_i({mixed_quadrature, mixed_in_phase_q}),
-      .ren_i  (history_read && ram_enable_i),
+      .ren_i(history_read && ram_enable_i),
       .raddr_i({ctx_q, history_word}),
       .rdata_o(history_rdata)
   );
@@ -594,11 +616,13 @@ module cbd_front_lane #(
       .Depth(HistoryStride),
       .Width(PairW)
   ) u_copy (
-      .clk_i  (clk_i),
-      .wen_i  (b_copy_q && ram_enable_i),
+      .clk_i(clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i(test_en_i),
+      .wen_i(b_copy_q && ram_enable_i),
       .waddr_i(HistoryAddrW'(b_sample_q)),
       .wdata_i(copy_wdata),
-      .ren_i  (decim_issue && window_in_history && ram_enable_i),
+      .ren_i(decim_issue && window_in_history && ram_enable_i),
       .raddr_i(HistoryAddrW'(window_q)),
       .rdata_o(copy_rdata)
   );
@@ -607,11 +631,13 @@ module cbd_front_lane #(
       .Depth(JobSamples),
       .Width(PairW)
   ) u_mixed (
-      .clk_i  (clk_i),
-      .wen_i  (mixed_write && ram_enable_i),
+      .clk_i(clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i(test_en_i),
+      .wen_i(mixed_write && ram_enable_i),
       .waddr_i(c_sample_q),
       .wdata_i({mixed_quadrature, mixed_in_phase_q}),
-      .ren_i  (decim_issue && !window_in_history && ram_enable_i),
+      .ren_i(decim_issue && !window_in_history && ram_enable_i),
       .raddr_i(JobShift'(window_q - WindowW'(HistoryWords))),
       .rdata_o(mixed_rdata)
   );
@@ -621,6 +647,21 @@ module cbd_front_lane #(
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking
+
+  // DDS word banks, whose gates take the write itself, checked in the runs with the gates open
+`ifdef CBD_GATES_OPEN
+  for (genvar c = 0; c < Contexts; c++) begin : g_word_check
+    word_hold_a :
+    assert property (@(posedge free_clk_i) disable iff (!rst_ni) !word_write[c] |=> $stable(
+        word_q[c]
+    ))
+    else $error("cbd_front_lane: DDS word of context %0d changed without a write", c);
+  end
+`endif
+
+  logic bank_open;  // any bank gate open, for the domain check of the top level
+
+  assign bank_open = |word_write;
 
   // verilator lint_off SYNCASYNCNET
   default disable iff (!rst_ni);

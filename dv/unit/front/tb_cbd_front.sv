@@ -43,6 +43,8 @@ module tb_cbd_front;
 
   cbd_front u_dut (
       .clk_i             (clk),
+      .free_clk_i        (clk),
+      .test_en_i         (1'b0),
       .rst_ni            (rst_n),
       .ram_enable_i      (1'b1),
       .token_valid_i     (token_valid),

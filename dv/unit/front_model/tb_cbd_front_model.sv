@@ -140,6 +140,7 @@ module tb_cbd_front_model;
 
   cbd_sample_ring i_ring (
       .clk_i            (clk),
+      .test_en_i        (1'b0),
       .rst_ni           (rst_n),
       .s_axis_tvalid_i  (s_valid),
       .s_axis_tready_o  (s_ready),
@@ -161,6 +162,8 @@ module tb_cbd_front_model;
 
   cbd_front i_front (
       .clk_i             (clk),
+      .free_clk_i        (clk),
+      .test_en_i         (1'b0),
       .rst_ni            (rst_n),
       .ram_enable_i      (1'b1),
       .token_valid_i     (token_valid),
