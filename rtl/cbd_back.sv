@@ -12,6 +12,8 @@ module cbd_back #(
     localparam int unsigned CtxW = cbd_pkg::CtxW
 ) (
     input  logic                    clk_i,
+    input  logic                    free_clk_i,          // feeds the bank gates
+    input  logic                    test_en_i,
     // verilator lint_off SYNCASYNCNET
     input  logic                    rst_ni,              // also disables the assertions
     // verilator lint_on SYNCASYNCNET
@@ -225,6 +227,8 @@ module cbd_back #(
       .Lags       (Lags)
   ) u_datapath (
       .clk_i         (clk_i),
+      .free_clk_i    (free_clk_i),
+      .test_en_i     (test_en_i),
       .rst_ni        (rst_ni),
       .ram_enable_i  (ram_enable_i),
       .job_start_i   (mf_start),
@@ -329,12 +333,14 @@ module cbd_back #(
       .Depth(RamDepth),
       .Width(WordW)
   ) u_state (
-      .clk_i  (clk_i),
-      .en_i   (ram_en && ram_enable_i),
-      .we_i   (ram_we),
-      .addr_i ({tok_q.ctx, word_q}),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i     (clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i (test_en_i),
+      .en_i      (ram_en && ram_enable_i),
+      .we_i      (ram_we),
+      .addr_i    ({tok_q.ctx, word_q}),
+      .wdata_i   (ram_wdata),
+      .rdata_o   (ram_rdata)
   );
 
   // SEQUENCE

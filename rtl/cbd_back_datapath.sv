@@ -15,6 +15,8 @@ module cbd_back_datapath #(
     localparam int unsigned SymbolW = cbd_pkg::SymbolW
 ) (
     input logic clk_i,
+    input logic free_clk_i,  // feeds the bank gates
+    input logic test_en_i,
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,  // also disables the assertions
     // verilator lint_on SYNCASYNCNET
@@ -165,6 +167,8 @@ module cbd_back_datapath #(
       .MulBW(MulBW)
   ) u_matched_filter (
       .clk_i       (clk_i),
+      .free_clk_i  (free_clk_i),
+      .test_en_i   (test_en_i),
       .rst_ni      (rst_ni),
       .ram_enable_i(ram_enable_i),
       .start_i     (job_start_i),

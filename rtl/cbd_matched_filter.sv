@@ -10,6 +10,8 @@ module cbd_matched_filter #(
     localparam int unsigned IndexW = 16
 ) (
     input  logic                        clk_i,
+    input  logic                        free_clk_i,    // feeds the bank gates
+    input  logic                        test_en_i,
     // verilator lint_off SYNCASYNCNET
     input  logic                        rst_ni,        // also disables the assertions
     // verilator lint_on SYNCASYNCNET
@@ -300,14 +302,42 @@ module cbd_matched_filter #(
 
   // SAMPLE BUFFER
 
-  always_ff @(posedge clk_i) begin
-    if (load_data_q) begin
-      buffer_q[load_local_q]      <= hist_valid_q ? ram_rdata[31:0] : '0;
-      buffer_q[load_local_q+1'b1] <= hist_valid_q ? ram_rdata[63:32] : '0;
+  // One gate per row. A history load writes two rows and a decimated sample one, and the sample
+  // takes the row if both fall in the same cycle.
+  logic [BufDepth-1:0] buffer_write;
+
+  for (genvar r = 0; r < BufDepth; r++) begin : g_row
+    iq_t  row_q;
+    logic load_low;
+    logic load_high;
+    logic sample_write;
+    logic row_clk;
+
+    assign load_low = load_data_q && load_local_q == BufW'(r);
+    assign load_high = load_data_q && load_local_q + 1'b1 == BufW'(r);
+    assign sample_write = z_valid_i && z_ready_o && BufW'(HistDepth) + BufW'(beats_q) == BufW'(r);
+    assign buffer_write[r] = load_low || load_high || sample_write;
+
+    cbd_clock_gate u_gate (
+        .clk_i    (free_clk_i),
+        .en_i     (buffer_write[r]),
+        .test_en_i(test_en_i),
+        .clk_o    (row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      if (buffer_write[r]) begin
+        if (sample_write) begin
+          row_q <= z_i;
+        end else if (load_high) begin
+          row_q <= hist_valid_q ? ram_rdata[63:32] : '0;
+        end else begin
+          row_q <= hist_valid_q ? ram_rdata[31:0] : '0;
+        end
+      end
     end
-    if (z_valid_i && z_ready_o) begin
-      buffer_q[BufW'(HistDepth)+BufW'(beats_q)] <= z_i;
-    end
+
+    assign buffer_q[r] = row_q;
   end
 
   // HISTORY RAM
@@ -339,12 +369,14 @@ module cbd_matched_filter #(
       .Depth(RamDepth),
       .Width(2 * 32)
   ) u_history (
-      .clk_i  (clk_i),
-      .en_i   (ram_en && ram_enable_i),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i     (clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i (test_en_i),
+      .en_i      (ram_en && ram_enable_i),
+      .we_i      (ram_we),
+      .addr_i    (ram_addr),
+      .wdata_i   (ram_wdata),
+      .rdata_o   (ram_rdata)
   );
 
   // OUTPUTS
@@ -389,6 +421,21 @@ module cbd_matched_filter #(
   taps_in_buffer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> newest >= tap_q)
   else $error("cbd_matched_filter: tap reaches before the history");
+
+  // Buffer rows, checked in the runs with the gates open
+`ifdef CBD_GATES_OPEN
+  for (genvar r = 0; r < BufDepth; r++) begin : g_row_check
+    buffer_hold_a :
+    assert property (@(posedge free_clk_i) disable iff (!rst_ni) !buffer_write[r] |=> $stable(
+        buffer_q[r]
+    ))
+    else $error("cbd_matched_filter: buffer row %0d changed without a write", r);
+  end
+`endif
+
+  logic bank_open;  // any bank gate open, for the domain check of the top level
+
+  assign bank_open = |buffer_write;
 
   ram_enabled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en |-> ram_enable_i)

@@ -28,7 +28,10 @@ module tb_cbd_back;
   // CLOCK, RESET, DUT
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
+
+  // The falling edge at time zero resets every bank before the first clock edge
+  initial rst_n = 1'b0;
 
   always #(ClockPeriod / 2) clk = !clk;
 
@@ -46,6 +49,8 @@ module tb_cbd_back;
 
   cbd_back u_dut (
       .clk_i             (clk),
+      .free_clk_i        (clk),
+      .test_en_i         (1'b0),
       .rst_ni            (rst_n),
       .ram_enable_i      (1'b1),
       .beat_valid_i      (in_valid),

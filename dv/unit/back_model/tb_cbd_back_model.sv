@@ -201,6 +201,8 @@ module tb_cbd_back_model;
 
   cbd_back i_back (
       .clk_i             (clk),
+      .free_clk_i        (clk),
+      .test_en_i         (1'b0),
       .rst_ni            (rst_n),
       .ram_enable_i      (1'b1),
       .beat_valid_i      (in_valid),
