@@ -9,8 +9,10 @@ module cbd_esn0 #(
     localparam int unsigned EsnoW = cbd_pkg::EsnoW
 ) (
     input logic clk_i,
+    input logic free_clk_i,  // feeds the row gates of the flop RAMs
+    input logic test_en_i,
     // verilator lint_off SYNCASYNCNET
-    input logic rst_ni, // also disables the assertions
+    input logic rst_ni,  // also disables the assertions
     // verilator lint_on SYNCASYNCNET
 
     // DEROTATED VALUES BEFORE LOCK
@@ -128,10 +130,12 @@ module cbd_esn0 #(
       .Depth(Depth),
       .Width($bits(iq_t))
   ) u_ring (
-      .clk_i  (clk_i),
-      .en_i   (write_i || write_pending_q || read),
-      .we_i   (write_pending_q),
-      .addr_i (write_pending_q ? write_addr_q : write_i ? {write_ctx_i, write_pos_i} : read_addr),
+      .clk_i(clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i(test_en_i),
+      .en_i(write_i || write_pending_q || read),
+      .we_i(write_pending_q),
+      .addr_i(write_pending_q ? write_addr_q : write_i ? {write_ctx_i, write_pos_i} : read_addr),
       .wdata_i(write_value_q),
       .rdata_o(ring_rdata)
   );

@@ -9,8 +9,10 @@ module cbd_frame_sync #(
     localparam int unsigned CtxW = cbd_pkg::CtxW
 ) (
     input logic clk_i,
+    input logic free_clk_i,  // feeds the row gates of the flop RAMs
+    input logic test_en_i,
     // verilator lint_off SYNCASYNCNET
-    input logic rst_ni, // also disables the assertions
+    input logic rst_ni,  // also disables the assertions
     // verilator lint_on SYNCASYNCNET
 
     // BEATS FROM THE BACK STAGE
@@ -213,12 +215,14 @@ module cbd_frame_sync #(
       .Depth(StateDepth),
       .Width(WordW)
   ) u_state_ram (
-      .clk_i  (clk_i),
-      .en_i   (ram_en),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i     (clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i (test_en_i),
+      .en_i      (ram_en),
+      .we_i      (ram_we),
+      .addr_i    (ram_addr),
+      .wdata_i   (ram_wdata),
+      .rdata_o   (ram_rdata)
   );
 
   // SOFT VALUES OF THE CURRENT SYMBOL
@@ -346,6 +350,8 @@ module cbd_frame_sync #(
         .iq_t(iq_t)
     ) u_esn0 (
         .clk_i        (clk_i),
+        .free_clk_i   (free_clk_i),
+        .test_en_i    (test_en_i),
         .rst_ni       (rst_ni),
         .write_i      (esno_write),
         .write_ctx_i  (ctx_q),

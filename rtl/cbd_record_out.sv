@@ -8,8 +8,10 @@ module cbd_record_out #(
     localparam int unsigned NumContexts = Cfg.num_contexts
 ) (
     input logic clk_i,
+    input logic free_clk_i,  // feeds the row gates of the flop RAMs
+    input logic test_en_i,
     // verilator lint_off SYNCASYNCNET
-    input logic rst_ni, // also disables the assertions
+    input logic rst_ni,  // also disables the assertions
     // verilator lint_on SYNCASYNCNET
 
     // SOFT VALUES FROM FRAME SYNC
@@ -128,11 +130,13 @@ module cbd_record_out #(
         .Depth(ContextSlots),
         .Width(ByteW)
     ) u_lane (
-        .clk_i  (clk_i),
-        .wen_i  (write_i && (write_lane == LaneW'(lane))),
+        .clk_i(clk_i),
+        .free_clk_i(free_clk_i),
+        .test_en_i(test_en_i),
+        .wen_i(write_i && (write_lane == LaneW'(lane))),
         .waddr_i(write_data_i.ctx),
         .wdata_i(write_data_i.data),
-        .ren_i  (lane_read),
+        .ren_i(lane_read),
         .raddr_i(lane_read_ctx),
         .rdata_o(lane_rdata[lane])
     );
@@ -178,12 +182,14 @@ module cbd_record_out #(
         .Depth(BankDepth),
         .Width(WordW)
     ) u_bank (
-        .clk_i  (clk_i),
-        .en_i   (write_here || read_here),
-        .we_i   (write_here),
-        .addr_i (write_here ? flush_addr_q[BankAddrW-1:0] : reader_ram_addr[BankAddrW-1:0]),
-        .wdata_i(flush_word),
-        .rdata_o(bank_rdata[bank])
+        .clk_i     (clk_i),
+        .free_clk_i(free_clk_i),
+        .test_en_i (test_en_i),
+        .en_i      (write_here || read_here),
+        .we_i      (write_here),
+        .addr_i    (write_here ? flush_addr_q[BankAddrW-1:0] : reader_ram_addr[BankAddrW-1:0]),
+        .wdata_i   (flush_word),
+        .rdata_o   (bank_rdata[bank])
     );
   end
 
@@ -254,11 +260,13 @@ module cbd_record_out #(
       .Depth(2 * ContextSlots),
       .Width(RowW)
   ) u_header_ram (
-      .clk_i  (clk_i),
-      .wen_i  (header_wen),
+      .clk_i(clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i(test_en_i),
+      .wen_i(header_wen),
       .waddr_i(header_waddr),
       .wdata_i(header_wdata),
-      .ren_i  (header_ren),
+      .ren_i(header_ren),
       .raddr_i(header_raddr),
       .rdata_o(header_rdata)
   );
@@ -267,11 +275,13 @@ module cbd_record_out #(
       .Depth(ContextSlots),
       .Width(CtxW)
   ) u_order_ram (
-      .clk_i  (clk_i),
-      .wen_i  (order_push),
+      .clk_i(clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i(test_en_i),
+      .wen_i(order_push),
       .waddr_i(order_wptr_q),
       .wdata_i(finish_i.ctx),
-      .ren_i  (order_pop),
+      .ren_i(order_pop),
       .raddr_i(order_rptr_q),
       .rdata_o(order_rdata)
   );

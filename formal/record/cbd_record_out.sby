@@ -15,11 +15,12 @@ cover: depth 28
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS cbd_pkg.sv cbd_sram_2p.sv cbd_sram_1p.sv cbd_record_out.sv cbd_record_out_formal.sv --top cbd_record_out_formal
+read_slang -DSYNTHESIS cbd_pkg.sv cbd_clock_gate.sv cbd_sram_2p.sv cbd_sram_1p.sv cbd_record_out.sv cbd_record_out_formal.sv --top cbd_record_out_formal
 prep -top cbd_record_out_formal
 
 [files]
 rtl/cbd_pkg.sv
+formal/cbd_clock_gate.sv
 rtl/cbd_sram_2p.sv
 formal/record/cbd_sram_1p.sv
 rtl/cbd_record_out.sv

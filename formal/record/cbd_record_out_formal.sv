@@ -49,6 +49,8 @@ module cbd_record_out_formal (
       .Cfg(FormalCfg)
   ) u_dut (
       .clk_i           (clk_i),
+      .free_clk_i      (clk_i),
+      .test_en_i       (1'b1),
       .rst_ni          (rst_ni),
       .write_i         (write_i),
       .write_data_i    (write_data_i),

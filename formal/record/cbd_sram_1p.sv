@@ -5,6 +5,8 @@ module cbd_sram_1p #(
     parameter int unsigned Width = 32
 ) (
     input  logic                     clk_i,
+    input  logic                     free_clk_i,
+    input  logic                     test_en_i,
     input  logic                     en_i,
     input  logic                     we_i,
     input  logic [$clog2(Depth)-1:0] addr_i,
@@ -15,6 +17,6 @@ module cbd_sram_1p #(
   assign rdata_o = '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{clk_i, en_i, we_i, addr_i, wdata_i};
+  assign unused_inputs = ^{clk_i, free_clk_i, test_en_i, en_i, we_i, addr_i, wdata_i};
 
 endmodule

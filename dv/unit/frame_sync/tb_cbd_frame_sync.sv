@@ -45,6 +45,8 @@ module tb_cbd_frame_sync;
       .Cfg(Cfg)
   ) dut (
       .clk_i           (clk),
+      .free_clk_i      (clk),
+      .test_en_i       (1'b0),
       .rst_ni          (rst_n),
       .beat_valid_i    (beat_valid),
       .beat_ready_o    (beat_ready),

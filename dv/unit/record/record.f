@@ -1,4 +1,5 @@
 rtl/cbd_pkg.sv
+rtl/cbd_clock_gate.sv
 rtl/cbd_sram_1p.sv
 rtl/cbd_sram_2p.sv
 rtl/cbd_record_out.sv

@@ -42,6 +42,8 @@ module tb_cbd_record_out;
       .Cfg(Cfg)
   ) dut (
       .clk_i           (clk),
+      .free_clk_i      (clk),
+      .test_en_i       (1'b0),
       .rst_ni          (rst_n),
       .write_i         (write),
       .write_data_i    (write_data),
