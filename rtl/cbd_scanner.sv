@@ -225,12 +225,14 @@ module cbd_scanner #(
       .Depth(Points),
       .Width(WordW)
   ) u_fft_ram (
-      .clk_i  (clk_engine),
-      .en_i   (ram_en),
-      .we_i   (fft_ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(fft_ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i     (clk_engine),
+      .free_clk_i(clk_i),
+      .test_en_i (test_en_i),
+      .en_i      (ram_en),
+      .we_i      (fft_ram_we),
+      .addr_i    (ram_addr),
+      .wdata_i   (fft_ram_wdata),
+      .rdata_o   (ram_rdata)
   );
 
   assign mul_a = (engine_q == EngineBins) ? bins_mul_a : fft_mul_a;
@@ -281,6 +283,8 @@ module cbd_scanner #(
       .peak_t    (peak_t)
   ) u_bins (
       .clk_i       (clk_engine),
+      .free_clk_i  (clk_i),
+      .test_en_i   (test_en_i),
       .rst_ni      (rst_ni),
       .start_i     (bins_start),
       .frame_i     (frame_q[FrameW-1:0]),
@@ -333,10 +337,29 @@ module cbd_scanner #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push_fire) begin
-      peak_fifo_q[peak_wr_q] <= push;
+  // One gate per row, opened by the push into it
+  logic [PeakDepth-1:0] peak_row_write;
+
+  for (genvar r = 0; r < PeakDepth; r++) begin : g_peak_row
+    peak_t row_q;
+    logic  row_clk;
+
+    assign peak_row_write[r] = push_fire && peak_wr_q == PeakPtrW'(r);
+
+    cbd_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (peak_row_write[r]),
+        .test_en_i(test_en_i),
+        .clk_o    (row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      if (peak_row_write[r]) begin
+        row_q <= push;
+      end
     end
+
+    assign peak_fifo_q[r] = row_q;
   end
 
   // ASSERTIONS
@@ -345,6 +368,15 @@ module cbd_scanner #(
   if (PeakDepth < 2 || Cfg.ring_depth < FrameLength) begin : g_param_error
     $error("cbd_scanner: PeakDepth below 2 or ring shorter than a frame");
   end
+
+`ifdef CBD_GATES_OPEN
+  for (genvar r = 0; r < PeakDepth; r++) begin : g_peak_row_check
+    peak_row_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !peak_row_write[r] |=> $stable(peak_fifo_q[r]))
+    else $error("cbd_scanner: peak FIFO row %0d changed without a push", r);
+  end
+`endif
 
   fifo_no_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -5,13 +5,15 @@ module cbd_scanner_bins #(
     parameter type peak_t = cbd_pkg::peak_t
 ) (
     input  logic                            clk_i,
+    input  logic                            free_clk_i,  // feeds the row gates of the flop RAMs
+    input  logic                            test_en_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic                            rst_ni,   // also disables the assertions
+    input  logic                            rst_ni,      // also disables the assertions
     // verilator lint_on SYNCASYNCNET
     input  logic                            start_i,
     input  logic      [cbd_pkg::FrameW-1:0] frame_i,
-    input  logic      [                7:0] learn_i,  // L of this frame
-    input  logic      [                1:0] slot_i,   // history slot of this frame
+    input  logic      [                7:0] learn_i,     // L of this frame
+    input  logic      [                1:0] slot_i,      // history slot of this frame
     input  scan_cfg_t                       cfg_i,
     output logic                            done_o,
 
@@ -134,24 +136,28 @@ module cbd_scanner_bins #(
       .Depth(HistoryDepth),
       .Width(BinPowerW)
   ) u_history (
-      .clk_i  (clk_i),
-      .en_i   (history_en),
-      .we_i   (history_we),
-      .addr_i (history_addr),
-      .wdata_i(hand_power_q),
-      .rdata_o(history_rdata)
+      .clk_i     (clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i (test_en_i),
+      .en_i      (history_en),
+      .we_i      (history_we),
+      .addr_i    (history_addr),
+      .wdata_i   (hand_power_q),
+      .rdata_o   (history_rdata)
   );
 
   cbd_sram_1p #(
       .Depth(Points),
       .Width(RecordW)
   ) u_record (
-      .clk_i  (clk_i),
-      .en_i   (record_en),
-      .we_i   (record_we),
-      .addr_i (record_addr),
-      .wdata_i(record_wdata),
-      .rdata_o(record_rdata)
+      .clk_i     (clk_i),
+      .free_clk_i(free_clk_i),
+      .test_en_i (test_en_i),
+      .en_i      (record_en),
+      .we_i      (record_we),
+      .addr_i    (record_addr),
+      .wdata_i   (record_wdata),
+      .rdata_o   (record_rdata)
   );
 
   // Reads in phase 0, writes in phase 2

@@ -65,6 +65,7 @@ module tb_cbd_scanner;
 
   cbd_sample_ring u_ring (
       .clk_i            (clk),
+      .test_en_i        (1'b0),
       .rst_ni           (rst_n),
       .s_axis_tvalid_i  (s_valid),
       .s_axis_tready_o  (s_ready),

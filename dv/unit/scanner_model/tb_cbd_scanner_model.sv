@@ -157,6 +157,7 @@ module tb_cbd_scanner_model;
   // DUT
   cbd_sample_ring i_ring (
       .clk_i            (clk),
+      .test_en_i        (1'b0),
       .rst_ni           (rst_n),
       .s_axis_tvalid_i  (s_valid),
       .s_axis_tready_o  (s_ready),
