@@ -14,8 +14,9 @@ module cbd_allocator #(
     localparam int unsigned GuardW = 13
 ) (
     input logic clk_i,
+    input logic test_en_i,
     // verilator lint_off SYNCASYNCNET
-    input logic rst_ni, // also disables the assertions
+    input logic rst_ni,  // also disables the assertions
     // verilator lint_on SYNCASYNCNET
 
     input logic [cbd_pkg::CountW-1:0] write_count_i,  // samples written before this cycle
@@ -567,6 +568,45 @@ module cbd_allocator #(
   assign peak_marker  = peak_i.marker;
   assign release_push = release_valid_i;
 
+  // TONE TABLE
+
+  // Each entry has its own gate, opened by the steps that change it: the apply step for the
+  // matched or the free entry, the release step for an entry tracking the released context, and
+  // the age step for every entry in use.
+  logic [NumEntries-1:0] entry_write;
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_entry
+    entry_t entry_q;
+    logic   apply_write;
+    logic   release_write;
+    logic   age_write;
+    logic   entry_clk;
+
+    assign apply_write = state_q == StApply && band_hit_q &&
+        (match_hit_q ? match_first_q[e] : free_hit_q && free_first_q[e]);
+    assign release_write = state_q == StRelease && release_due &&
+        tones_q[e].state == EntryTracked && tones_q[e].ctx == release_head.ctx;
+    assign age_write = state_q == StAge && tones_q[e].state != EntryFree;
+    assign entry_write[e] = apply_write || release_write || age_write;
+
+    cbd_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (entry_write[e]),
+        .test_en_i(test_en_i),
+        .clk_o    (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_q <= '0;
+      end else if (entry_write[e]) begin
+        entry_q <= tones_d[e];
+      end
+    end
+
+    assign tones_q[e] = entry_q;
+  end
+
   // REGISTERS
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -575,7 +615,6 @@ module cbd_allocator #(
       peak_frame_q <= '0;
       peak_tone_q <= '0;
       peak_power_q <= '0;
-      tones_q <= '0;
       busy_q <= '0;
     end else begin
       state_q <= state_d;
@@ -584,8 +623,7 @@ module cbd_allocator #(
         peak_tone_q  <= peak_i.tone;
         peak_power_q <= peak_i.power;
       end
-      tones_q <= tones_d;
-      busy_q  <= busy_d;
+      busy_q <= busy_d;
     end
   end
 
@@ -833,6 +871,22 @@ module cbd_allocator #(
       state_q == StLookup |-> peak_frame_q == frame_q)
   else
     $error("cbd_allocator: peak of frame %0d after the marker of frame %0d", peak_frame_q, frame_q);
+
+  // Tone table banks. Each gate takes its entry's write, so the checks are that the write marks
+  // every change of the next-state logic and, in the runs with the gates open, that an entry
+  // without a write holds.
+  for (genvar e = 0; e < NumEntries; e++) begin : g_entry_check
+    tone_entry_write_complete_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !entry_write[e] |-> tones_d[e] == tones_q[e])
+    else $error("cbd_allocator: tone entry %0d changes in a step that does not write it", e);
+
+`ifdef CBD_GATES_OPEN
+    tone_entry_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !entry_write[e] |=> $stable(tones_q[e]))
+    else $error("cbd_allocator: tone entry %0d changed without a write", e);
+`endif
+  end
 `endif
 `endif
 

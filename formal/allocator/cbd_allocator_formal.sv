@@ -48,6 +48,7 @@ module cbd_allocator_formal (
       .Cfg(FormalCfg)
   ) u_dut (
       .clk_i          (clk_i),
+      .test_en_i      (1'b1),
       .rst_ni         (rst_ni),
       .write_count_i  (write_count_i),
       .peak_valid_i   (peak_valid_i),

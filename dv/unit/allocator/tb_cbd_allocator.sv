@@ -249,7 +249,7 @@ module tb_cbd_allocator;
   // DUT
 
   logic                                         clk = 1'b0;
-  logic                                         rst_n = 1'b0;
+  logic                                         rst_n;  // X until the first reset, whose edge resets every bank
   logic                   [cbd_pkg::CountW-1:0] write_count;
   logic                                         peak_valid;
   logic                                         peak_ready;
@@ -271,6 +271,7 @@ module tb_cbd_allocator;
 
   cbd_allocator u_dut (
       .clk_i          (clk),
+      .test_en_i      (1'b0),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .peak_valid_i   (peak_valid),
