@@ -13,6 +13,7 @@ module cbd_regs #(
     localparam int unsigned GuardW = 13
 ) (
     input logic clk_i,
+    input logic test_en_i,
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni, // also disables the assertions
     // verilator lint_on SYNCASYNCNET
@@ -43,9 +44,11 @@ module cbd_regs #(
     input logic          [ExpiredW-1:0] expired_count_i,  // expiries behind front_events_i.expired
     input back_events_t                 back_events_i,
     input logic          [        31:0] catchup_i,        // catch-up samples of the record event
+    input logic                         last_word_i,      // last word of a record offered
 
     // SETTINGS AT THE FRAME TICK
     input  logic                              frame_tick_i,
+    input  logic                              tick_due_i,      // next accepted sample is a tick
     output logic                              scan_enable_o,
     output scan_cfg_t                         scan_cfg_o,
     output logic                              alloc_enable_o,
@@ -301,13 +304,35 @@ module cbd_regs #(
     setup.error         = error;
   end
 
+  // The bank gates open on these flops of the setup phase, which keeps the APB inputs out of
+  // every gate enable. They cover the write of the access phase because the request holds still.
+  logic setup_phase;
+  logic write_due_q;
+  logic commit_due_q;
+  logic clear_due_q;
+
+  assign setup_phase = psel_i && !penable_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decode_q <= '0;
-    end else if (psel_i && !penable_i) begin
-      decode_q <= setup;
+      decode_q     <= '0;
+      write_due_q  <= 1'b0;
+      commit_due_q <= 1'b0;
+      clear_due_q  <= 1'b0;
+    end else begin
+      if (setup_phase) begin
+        decode_q <= setup;
+      end
+      write_due_q  <= setup_phase && pwrite_i && !error;
+      commit_due_q <= setup_phase && pwrite_i && !error && word == AddrSegCommit && pwdata_i[0];
+      clear_due_q  <= setup_phase && pwrite_i && !error && word == AddrCntClear && pwdata_i[0];
     end
   end
+
+  // Gate enable of one writable word
+  function automatic logic word_due(logic [WordW-1:0] address);
+    return write_due_q && decode_q.word == address;
+  endfunction
 
   // READ DATA
 
@@ -371,63 +396,173 @@ module cbd_regs #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q    <= 1'b0;
-      ctrl_q     <= '0;
-      irq_mask_q <= '0;
+      ready_q <= 1'b0;
     end else begin
       ready_q <= 1'b1;
-      if (write && decode_q.word == AddrCtrl) begin
-        ctrl_q <= pwdata_i[1:0];
-      end
-      if (write && decode_q.word == AddrIrqMask) begin
-        irq_mask_q <= pwdata_i[IrqW-1:0];
-      end
     end
   end
+
+  // Control and mask words
+  logic ctrl_write;
+  logic irq_mask_write;
+  logic ctrl_enable;
+  logic irq_mask_enable;
+  logic ctrl_clk;
+  logic irq_mask_clk;
+
+  assign ctrl_write      = write && decode_q.word == AddrCtrl;
+  assign irq_mask_write  = write && decode_q.word == AddrIrqMask;
+  assign ctrl_enable     = word_due(AddrCtrl);
+  assign irq_mask_enable = word_due(AddrIrqMask);
+
+  cbd_clock_gate u_ctrl_gate (
+      .clk_i    (clk_i),
+      .en_i     (ctrl_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (ctrl_clk)
+  );
+
+  cbd_clock_gate u_irq_mask_gate (
+      .clk_i    (clk_i),
+      .en_i     (irq_mask_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (irq_mask_clk)
+  );
+
+  always_ff @(posedge ctrl_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q <= '0;
+    end else if (ctrl_write) begin
+      ctrl_q <= pwdata_i[1:0];
+    end
+  end
+
+  always_ff @(posedge irq_mask_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_mask_q <= '0;
+    end else if (irq_mask_write) begin
+      irq_mask_q <= pwdata_i[IrqW-1:0];
+    end
+  end
+
+  // Settings words
+  logic [NumSettings-1:0] setting_write;
+  logic [NumSettings-1:0] setting_enable;
 
   for (genvar s = 0; s < NumSettings; s++) begin : g_setting
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    logic [31:0] setting_q;
+    logic        setting_clk;
+
+    assign setting_write[s] = write && decode_q.setting_hit && decode_q.setting_index == 4'(s);
+    assign setting_enable[s] = word_due(AddrSettings + WordW'(s));
+
+    cbd_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (setting_enable[s]),
+        .test_en_i(test_en_i),
+        .clk_o    (setting_clk)
+    );
+
+    always_ff @(posedge setting_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        settings_q[s] <= SettingReset[s];
-      end else if (write && decode_q.setting_hit && decode_q.setting_index == 4'(s)) begin
-        settings_q[s] <= pwdata_i & SettingMask[s];
+        setting_q <= SettingReset[s];
+      end else if (setting_write[s]) begin
+        setting_q <= pwdata_i & SettingMask[s];
+      end
+    end
+
+    assign settings_q[s] = setting_q;
+  end
+
+  // Segment shadow words, low, high and config of each segment
+  logic [NumSegments-1:0][2:0] shadow_write;
+  logic [NumSegments-1:0][2:0] shadow_enable;
+
+  for (genvar n = 0; n < NumSegments; n++) begin : g_shadow
+    for (genvar f = 0; f < 3; f++) begin : g_field
+      logic field_clk;
+
+      assign shadow_write[n][f] = write && decode_q.segment_hit &&
+          decode_q.segment_index == 2'(n) && decode_q.segment_field == 2'(f);
+      assign shadow_enable[n][f] = word_due(AddrSegments + WordW'(4 * n + f));
+
+      cbd_clock_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (shadow_enable[n][f]),
+          .test_en_i(test_en_i),
+          .clk_o    (field_clk)
+      );
+
+      if (f == 0) begin : g_low
+        logic signed [ToneW-1:0] low_q;
+
+        always_ff @(posedge field_clk or negedge rst_ni) begin
+          if (!rst_ni) begin
+            low_q <= '0;
+          end else if (shadow_write[n][f]) begin
+            low_q <= wdata_edge;
+          end
+        end
+
+        assign shadow_q[n].low = low_q;
+      end else if (f == 1) begin : g_high
+        logic signed [ToneW-1:0] high_q;
+
+        always_ff @(posedge field_clk or negedge rst_ni) begin
+          if (!rst_ni) begin
+            high_q <= '0;
+          end else if (shadow_write[n][f]) begin
+            high_q <= wdata_edge;
+          end
+        end
+
+        assign shadow_q[n].high = high_q;
+      end else begin : g_config
+        logic                  enable_q;
+        cbd_pkg::mode_e        mode_q;
+        cbd_pkg::rate_e        rate_q;
+        logic [PayloadW-1:0]   payload_len_q;
+
+        always_ff @(posedge field_clk or negedge rst_ni) begin
+          if (!rst_ni) begin
+            enable_q      <= 1'b0;
+            mode_q        <= cbd_pkg::ModeBpsk;
+            rate_q        <= cbd_pkg::Rate2400;
+            payload_len_q <= PayloadW'(MaxPayload);
+          end else if (shadow_write[n][f]) begin
+            enable_q      <= pwdata_i[0];
+            mode_q        <= wdata_mode;
+            rate_q        <= cbd_pkg::rate_e'(pwdata_i[3]);
+            payload_len_q <= wdata_payload;
+          end
+        end
+
+        assign shadow_q[n].enable      = enable_q;
+        assign shadow_q[n].mode        = mode_q;
+        assign shadow_q[n].rate        = rate_q;
+        assign shadow_q[n].payload_len = payload_len_q;
       end
     end
   end
 
-  // Segment shadow and active tables
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Active segment table
+  logic active_clk;
+
+  cbd_clock_gate u_active_gate (
+      .clk_i    (clk_i),
+      .en_i     (commit_due_q),
+      .test_en_i(test_en_i),
+      .clk_o    (active_clk)
+  );
+
+  always_ff @(posedge active_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < NumSegments; s++) begin
-        shadow_q[s].low         <= '0;
-        shadow_q[s].high        <= '0;
-        shadow_q[s].mode        <= cbd_pkg::ModeBpsk;
-        shadow_q[s].rate        <= cbd_pkg::Rate2400;
-        shadow_q[s].payload_len <= PayloadW'(MaxPayload);
-        shadow_q[s].enable      <= 1'b0;
-      end
       active_q <= '0;
       for (int s = 0; s < NumSegments; s++) begin
         active_q[s].payload_len <= PayloadW'(MaxPayload);
       end
-    end else begin
-      for (int n = 0; n < NumSegments; n++) begin
-        if (write && decode_q.segment_hit && decode_q.segment_index == 2'(n)) begin
-          case (decode_q.segment_field)
-            2'd0: shadow_q[n].low <= wdata_edge;
-            2'd1: shadow_q[n].high <= wdata_edge;
-            default: begin
-              shadow_q[n].enable      <= pwdata_i[0];
-              shadow_q[n].mode        <= wdata_mode;
-              shadow_q[n].rate        <= cbd_pkg::rate_e'(pwdata_i[3]);
-              shadow_q[n].payload_len <= wdata_payload;
-            end
-          endcase
-        end
-      end
-      if (seg_commit) begin
-        active_q <= shadow_q;
-      end
+    end else if (seg_commit) begin
+      active_q <= shadow_q;
     end
   end
 
@@ -442,10 +577,25 @@ module cbd_regs #(
   assign irq_events[3] = front_events_i.scan_late;
   assign irq_clear = (write && decode_q.word == AddrIrqStatus) ? pwdata_i[IrqW-1:0] : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic irq_status_write;
+  logic irq_status_enable;
+  logic irq_status_clk;
+
+  assign irq_status_write = |irq_events || (write && decode_q.word == AddrIrqStatus);
+  assign irq_status_enable = front_events_i.drop || last_word_i || front_events_i.scan_late ||
+      word_due(AddrIrqStatus);
+
+  cbd_clock_gate u_irq_status_gate (
+      .clk_i    (clk_i),
+      .en_i     (irq_status_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (irq_status_clk)
+  );
+
+  always_ff @(posedge irq_status_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
-    end else begin
+    end else if (irq_status_write) begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
     end
   end
@@ -483,44 +633,87 @@ module cbd_regs #(
 
   // A clear in the same cycle as an event wins. Counters of single events form their next value
   // ahead of the event, which only selects it, because record events arrive late in the cycle.
+  // The record counters take the last record word as their gate enable, because the record event
+  // follows m_axis_tready_i in the same cycle.
+  localparam logic [NumCounters-1:0] RecordCounters = NumCounters'(
+      (1 << CntRecOk) | (1 << CntRecLost) | (1 << CntRecNoUw) | (1 << CntRecOvr) | (1 << CntSlip));
+
+  logic [NumCounters-1:0] counter_write;
+  logic [NumCounters-1:0] counter_enable;
+
   for (genvar c = 0; c < NumCounters; c++) begin : g_counter
+    logic [31:0] count_q;
     logic [32:0] sum;
     logic [31:0] next;
+    logic        counter_clk;
 
     if (c == CntExpired) begin : g_add
       assign sum  = {1'b0, counters_q[c]} + 33'(increments[c]);
       assign next = sum[32] ? '1 : sum[31:0];
     end else begin : g_step
       assign sum  = {1'b0, counters_q[c]} + 33'd1;
-      assign next = (increments[c][0] && !sum[32]) ? sum[31:0] : counters_q[c];
+      assign next = sum[32] ? counters_q[c] : sum[31:0];
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    assign counter_write[c] = cnt_clear || increments[c] != '0;
+    assign counter_enable[c] = clear_due_q ||
+        (RecordCounters[c] ? last_word_i : increments[c] != '0);
+
+    cbd_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (counter_enable[c]),
+        .test_en_i(test_en_i),
+        .clk_o    (counter_clk)
+    );
+
+    always_ff @(posedge counter_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        counters_q[c] <= '0;
-      end else if (cnt_clear) begin
-        counters_q[c] <= '0;
-      end else begin
-        counters_q[c] <= next;
+        count_q <= '0;
+      end else if (counter_write[c]) begin
+        count_q <= cnt_clear ? '0 : next;
       end
     end
+
+    assign counters_q[c] = count_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic worst_catchup_write;
+  logic worst_catchup_enable;
+  logic worst_catchup_clk;
+
+  assign worst_catchup_write = cnt_clear || (back_events_i.record && catchup_i > worst_catchup_q);
+  assign worst_catchup_enable = clear_due_q || last_word_i;
+
+  cbd_clock_gate u_worst_catchup_gate (
+      .clk_i    (clk_i),
+      .en_i     (worst_catchup_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (worst_catchup_clk)
+  );
+
+  always_ff @(posedge worst_catchup_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       worst_catchup_q <= '0;
-    end else if (cnt_clear) begin
-      worst_catchup_q <= '0;
-    end else if (back_events_i.record && catchup_i > worst_catchup_q) begin
-      worst_catchup_q <= catchup_i;
+    end else if (worst_catchup_write) begin
+      worst_catchup_q <= cnt_clear ? '0 : catchup_i;
     end
   end
 
   // FRAME SNAPSHOT
 
   // Taken from the registers as they stood before the tick cycle, so a write ending in that
-  // cycle waits for the next tick.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // cycle waits for the next tick. The gate opens while the ring waits for the tick sample,
+  // because the tick itself follows s_axis_tvalid_i.
+  logic snapshot_clk;
+
+  cbd_clock_gate u_snapshot_gate (
+      .clk_i    (clk_i),
+      .en_i     (tick_due_i),
+      .test_en_i(test_en_i),
+      .clk_o    (snapshot_clk)
+  );
+
+  always_ff @(posedge snapshot_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_ctrl_q <= '0;
       for (int s = 0; s < NumSettings; s++) begin
@@ -611,6 +804,121 @@ module cbd_regs #(
   counter_clear_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_clear |=> counters_q[0] == '0)
   else $error("cbd_regs: counter survived a clear");
+
+  // Register banks: every write falls on an open gate
+  ctrl_write_covered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_write |-> ctrl_enable)
+  else $error("cbd_regs: CTRL written with its gate closed");
+
+  irq_mask_write_covered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_mask_write |-> irq_mask_enable)
+  else $error("cbd_regs: IRQ_MASK written with its gate closed");
+
+  for (genvar s = 0; s < NumSettings; s++) begin : g_setting_check
+    setting_write_covered_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        setting_write[s] |-> setting_enable[s])
+    else $error("cbd_regs: setting %0d written with its gate closed", s);
+  end
+
+  for (genvar n = 0; n < NumSegments; n++) begin : g_shadow_check
+    shadow_write_covered_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (shadow_write[n] & ~shadow_enable[n]) == '0)
+    else $error("cbd_regs: shadow segment %0d written with its gate closed", n);
+  end
+
+  active_write_covered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seg_commit |-> commit_due_q)
+  else $error("cbd_regs: segment commit with the active table's gate closed");
+
+  snapshot_write_covered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_tick_i |-> tick_due_i)
+  else $error("cbd_regs: frame tick with the snapshot gate closed");
+
+  for (genvar c = 0; c < NumCounters; c++) begin : g_counter_check
+    counter_write_covered_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) counter_write[c] |-> counter_enable[c])
+    else $error("cbd_regs: counter %0d written with its gate closed", c);
+  end
+
+  worst_catchup_write_covered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      worst_catchup_write |-> worst_catchup_enable)
+  else $error("cbd_regs: WORST_CATCHUP written with its gate closed");
+
+  irq_status_write_covered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_status_write |-> irq_status_enable)
+  else $error("cbd_regs: IRQ_STATUS written with its gate closed");
+
+  // Register banks: no bank moves without its write. These run with the gates forced open, where
+  // a missing hold multiplexer would show.
+`ifdef CBD_GATES_OPEN
+  ctrl_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ctrl_write |=> $stable(ctrl_q))
+  else $error("cbd_regs: CTRL changed without a write");
+
+  irq_mask_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !irq_mask_write |=> $stable(irq_mask_q))
+  else $error("cbd_regs: IRQ_MASK changed without a write");
+
+  for (genvar s = 0; s < NumSettings; s++) begin : g_setting_hold
+    setting_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !setting_write[s] |=> $stable(settings_q[s]))
+    else $error("cbd_regs: setting %0d changed without a write", s);
+
+    snapshot_setting_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !frame_tick_i |=> $stable(snap_settings_q[s]))
+    else $error("cbd_regs: snapshot of setting %0d changed without a tick", s);
+  end
+
+  for (genvar n = 0; n < NumSegments; n++) begin : g_shadow_hold
+    shadow_low_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !shadow_write[n][0] |=> $stable(shadow_q[n].low))
+    else $error("cbd_regs: shadow low edge of segment %0d changed without a write", n);
+
+    shadow_high_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !shadow_write[n][1] |=> $stable(shadow_q[n].high))
+    else $error("cbd_regs: shadow high edge of segment %0d changed without a write", n);
+
+    shadow_config_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !shadow_write[n][2] |=> $stable(
+        {shadow_q[n].enable, shadow_q[n].mode, shadow_q[n].rate, shadow_q[n].payload_len}
+    ))
+    else $error("cbd_regs: shadow config of segment %0d changed without a write", n);
+  end
+
+  active_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !seg_commit |=> $stable(active_q))
+  else $error("cbd_regs: active segment table changed without a commit");
+
+  snapshot_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !frame_tick_i |=> $stable(
+      {snap_ctrl_q, snap_segments_q}
+  ))
+  else $error("cbd_regs: frame snapshot changed without a tick");
+
+  for (genvar c = 0; c < NumCounters; c++) begin : g_counter_hold
+    counter_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !counter_write[c] |=> $stable(counters_q[c]))
+    else $error("cbd_regs: counter %0d changed without an event or a clear", c);
+  end
+
+  worst_catchup_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !worst_catchup_write |=> $stable(worst_catchup_q))
+  else $error("cbd_regs: WORST_CATCHUP changed without a write");
+
+  irq_status_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !irq_status_write |=> $stable(irq_status_q))
+  else $error("cbd_regs: IRQ_STATUS changed without an event or a write");
+`endif
 
   snapshot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_tick_i |=> snap_ctrl_q == $past(

@@ -102,39 +102,42 @@ module tb_cbd_regs;
 
   // DUT
 
-  logic                                     clk = 1'b0;
-  logic                                     rst_n = 1'b0;
-  logic                                     psel;
-  logic                                     penable;
-  logic                                     pwrite;
-  logic                   [           11:0] paddr;
-  logic                   [           31:0] pwdata;
-  logic                   [            3:0] pstrb;
-  logic                   [            2:0] pprot;
-  logic                                     pready;
-  logic                   [           31:0] prdata;
-  logic                                     pslverr;
-  logic                                     irq;
-  logic                                     pipeline_idle;
-  logic                                     record_pending;
-  logic                                     scan_learning;
-  logic                   [NumContexts-1:0] busy;
-  logic                   [NumContexts-1:0] live;
-  cbd_pkg::front_events_t                   front_events;
-  logic                   [   ExpiredW-1:0] expired_count;
-  cbd_pkg::back_events_t                    back_events;
-  logic                   [           31:0] catchup;
-  logic                                     frame_tick;
-  logic                                     scan_enable;
-  cbd_pkg::scan_cfg_t                       scan_cfg;
-  logic                                     alloc_enable;
-  logic                   [            9:0] merge_radius;
-  logic                   [           12:0] guard;
-  cbd_pkg::segment_t      [            3:0] segments;
-  cbd_pkg::burst_cfg_t    [            1:0] burst_cfg;
+  logic clk = 1'b0;
+  logic rst_n;  // X until the first reset, which then resets every bank
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+  logic pipeline_idle;
+  logic record_pending;
+  logic scan_learning;
+  logic [NumContexts-1:0] busy;
+  logic [NumContexts-1:0] live;
+  cbd_pkg::front_events_t front_events;
+  logic [ExpiredW-1:0] expired_count;
+  cbd_pkg::back_events_t back_events;
+  logic [31:0] catchup;
+  logic frame_tick;
+  logic tick_due;
+  logic last_word;
+  logic scan_enable;
+  cbd_pkg::scan_cfg_t scan_cfg;
+  logic alloc_enable;
+  logic [9:0] merge_radius;
+  logic [12:0] guard;
+  cbd_pkg::segment_t [3:0] segments;
+  cbd_pkg::burst_cfg_t [1:0] burst_cfg;
 
   cbd_regs u_dut (
       .clk_i           (clk),
+      .test_en_i       (GatesOpen),
       .rst_ni          (rst_n),
       .psel_i          (psel),
       .penable_i       (penable),
@@ -156,7 +159,9 @@ module tb_cbd_regs;
       .expired_count_i (expired_count),
       .back_events_i   (back_events),
       .catchup_i       (catchup),
+      .last_word_i     (last_word),
       .frame_tick_i    (frame_tick),
+      .tick_due_i      (tick_due),
       .scan_enable_o   (scan_enable),
       .scan_cfg_o      (scan_cfg),
       .alloc_enable_o  (alloc_enable),
@@ -167,6 +172,18 @@ module tb_cbd_regs;
   );
 
   always #(ClockPeriod / 2) clk = ~clk;
+
+  // The open run passes every edge to every bank and adds the bank hold checks
+`ifdef CBD_GATES_OPEN
+  localparam bit GatesOpen = 1'b1;
+`else
+  localparam bit GatesOpen = 1'b0;
+`endif
+
+  // In the top level a record event comes with its last word offered and a tick with the ring's
+  // due flag, so the bench drives the flop terms of the bank gates from the events themselves.
+  assign last_word = back_events.record || back_events.slip;
+  assign tick_due  = frame_tick;
 
   int     errors;
   int     checks;
@@ -362,8 +379,15 @@ module tb_cbd_regs;
     initial begin
       forever begin
         @(preset_counters);
-        force u_dut.counters_q[c] = 32'hFFFF_FFFD;
-        #1 release u_dut.counters_q[c];
+`ifdef CBD_GATES_OPEN
+        $assertkill(0, u_dut.g_counter_hold[c].counter_hold_a);
+`endif
+        force u_dut.g_counter[c].count_q = 32'hFFFF_FFFD;
+        #1 release u_dut.g_counter[c].count_q;
+`ifdef CBD_GATES_OPEN
+        @(posedge clk);
+        #1 $asserton(0, u_dut.g_counter_hold[c].counter_hold_a);
+`endif
       end
     end
   end
