@@ -49,10 +49,19 @@ module cbd_top #(
       .rst_no(rst_n)
   );
 
+  // CLOCK GATE TEST ENABLE
+
+  // Tied low. The open runs of the testbench force it high to pass every edge to every bank.
+  logic gate_test_en;
+
+  assign gate_test_en = 1'b0;
+
   // SIGNALS
 
   logic [CountW-1:0] write_count;
   logic              frame_tick;
+  logic              tick_due;
+  logic              last_word;
 
   logic      scan_req_valid;
   logic      scan_req_ready;
@@ -144,12 +153,14 @@ module cbd_top #(
       .rsp_t(ring_rsp_t)
   ) u_ring (
       .clk_i            (clk_i),
+      .test_en_i        (gate_test_en),
       .rst_ni           (rst_n),
       .s_axis_tvalid_i  (s_axis_tvalid_i),
       .s_axis_tready_o  (s_axis_tready_o),
       .s_axis_tdata_i   (s_axis_tdata_i),
       .count_o          (write_count),
       .tick_o           (frame_tick),
+      .tick_due_o       (tick_due),
       .frame_o          (),
       .scan_req_valid_i (scan_req_valid),
       .scan_req_ready_o (scan_req_ready),
@@ -174,7 +185,7 @@ module cbd_top #(
   ) u_scanner (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .test_en_i       (1'b0),
+      .test_en_i       (gate_test_en),
       .count_i         (write_count),
       .tick_i          (frame_tick),
       .enable_i        (scan_enable),
@@ -204,6 +215,7 @@ module cbd_top #(
       .events_t   (front_events_t)
   ) u_allocator (
       .clk_i          (clk_i),
+      .test_en_i      (gate_test_en),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .peak_valid_i   (peak_valid),
@@ -232,7 +244,7 @@ module cbd_top #(
   ) u_idle_ctrl (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .test_en_i        (1'b0),
+      .test_en_i        (gate_test_en),
       .init_valid_i     (init_valid),
       .busy_i           (sched_busy),
       .in_flight_i      (sched_in_flight),
@@ -249,6 +261,8 @@ module cbd_top #(
       .token_t(token_t)
   ) u_scheduler (
       .clk_i          (pipe_clk),
+      .free_clk_i     (clk_i),
+      .test_en_i      (gate_test_en),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .init_valid_i   (init_valid),
@@ -280,6 +294,8 @@ module cbd_top #(
       .freq_update_t(freq_update_t)
   ) u_front (
       .clk_i             (pipe_clk),
+      .free_clk_i        (clk_i),
+      .test_en_i         (gate_test_en),
       .rst_ni            (rst_n),
       .ram_enable_i      (pipe_ram_enable),
       .token_valid_i     (job_valid),
@@ -310,6 +326,8 @@ module cbd_top #(
       .loop_cfg_t   (loop_cfg_t)
   ) u_back (
       .clk_i             (pipe_clk),
+      .free_clk_i        (clk_i),
+      .test_en_i         (gate_test_en),
       .rst_ni            (rst_n),
       .ram_enable_i      (pipe_ram_enable),
       .beat_valid_i      (front_valid),
@@ -335,6 +353,8 @@ module cbd_top #(
       .header_t   (header_t)
   ) u_frame_sync (
       .clk_i           (pipe_clk),
+      .free_clk_i      (clk_i),
+      .test_en_i       (gate_test_en),
       .rst_ni          (rst_n),
       .beat_valid_i    (back_valid),
       .beat_ready_o    (back_ready),
@@ -363,6 +383,8 @@ module cbd_top #(
       .header_t   (header_t)
   ) u_record_out (
       .clk_i           (pipe_clk),
+      .free_clk_i      (clk_i),
+      .test_en_i       (gate_test_en),
       .rst_ni          (rst_n),
       .write_i         (rec_write),
       .write_data_i    (rec_write_data),
@@ -387,6 +409,8 @@ module cbd_top #(
 
   // REGISTERS
 
+  assign last_word = m_axis_tvalid_o && m_axis_tlast_o;
+
   always_comb begin
     front_events           = alloc_events;
     front_events.frame     = scan_frame_event;
@@ -409,6 +433,7 @@ module cbd_top #(
       .back_events_t (back_events_t)
   ) u_regs (
       .clk_i           (clk_i),
+      .test_en_i       (gate_test_en),
       .rst_ni          (rst_n),
       .psel_i          (psel_i),
       .penable_i       (penable_i),
@@ -430,7 +455,9 @@ module cbd_top #(
       .expired_count_i (expired_count),
       .back_events_i   (back_events),
       .catchup_i       (record_catchup),
+      .last_word_i     (last_word),
       .frame_tick_i    (frame_tick),
+      .tick_due_i      (tick_due),
       .scan_enable_o   (scan_enable),
       .scan_cfg_o      (scan_cfg),
       .alloc_enable_o  (alloc_enable),
@@ -454,6 +481,20 @@ module cbd_top #(
   no_release_of_free_a :
   assert property (disable iff (!rst_n) release_valid |-> alloc_busy[release_ctx])
   else $error("cbd_top: release of a context that is not busy");
+
+  // Banks of the job pipeline open only in cycles in which its domain is open
+  sched_banks_in_domain_a :
+  assert property (disable iff (!rst_n) u_scheduler.bank_open |-> !pipe_idle)
+  else $error("cbd_top: scheduler bank written while the pipeline domain is closed");
+
+  front_banks_in_domain_a :
+  assert property (disable iff (!rst_n) u_front.u_lane.bank_open |-> !pipe_idle)
+  else $error("cbd_top: DDS word written while the pipeline domain is closed");
+
+  matched_filter_banks_in_domain_a :
+  assert property (disable iff (!rst_n)
+      u_back.u_datapath.u_matched_filter.bank_open |-> !pipe_idle)
+  else $error("cbd_top: matched-filter buffer written while the pipeline domain is closed");
 `endif
 
 endmodule

@@ -1063,6 +1063,11 @@ module tb_cbd_top;
     if (BuildEsn0) $fatal(1, "tb_cbd_top: CBD_NO_ESN0 is defined but the configuration has Es/N0");
 `endif
     tb_info($sformatf("build with QPSK %b, with Es/N0 %b", BuildQpsk, BuildEsn0));
+    // Open runs pass every clock edge to every bank, so a result that rests on a gate shows
+`ifdef CBD_GATES_OPEN
+    force u_dut.gate_test_en = 1'b1;
+    tb_info("every clock gate forced open");
+`endif
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     test_random = new(test_name);
     source_random = new({test_name, "_source"});
