@@ -229,7 +229,7 @@ catch-up        20        write count at the init, replaced by the catch-up figu
 flags           6         busy, in flight, job in flight, finishing, overrun, live
 ==============  ========  ===============================================================
 
-The lag ``write count - S0`` is formed modulo 2^22. It is exact up to the abort point, because the init token's start is at most 2^21 samples behind the write count and the read position stays below 2^20. Once the abort point is passed, the overrun flag holds the abort request, so later wrapping of the lag is harmless. A job token's start sample lies less than the abort lag behind the write count at the grant. Its low 22 bits are the kept start plus the read position, and its high bits are those of the write count at the grant, less one where the low bits wrapped. An abort token carries a start of zero, because no stage reads it.
+The lag ``write count - S0`` is formed modulo 2^22. It is exact up to the abort point, because the init token's start is at most 2^21 samples behind the write count and the read position stays below 2^20. Once the abort point is passed, the overrun flag holds the abort request, so later wrapping of the lag is harmless. A job token's start sample lies less than the abort lag behind the write count at the grant. Its low 22 bits are the kept start plus the read position, and its high bits are those of the write count at the grant, less one where the low bits wrapped. Both high parts are registered at the grant, so the wrap only selects between them. An abort token carries a start of zero, because no stage reads it.
 
 The catch-up figure is below 2^20 samples. At the live edge fewer than 64 samples lie beyond the read position, which is at most ``64 (2^14 - 1)`` because the read offset does not wrap (frame sync ends every burst long before), and the write count at the init is at least S0. The field therefore holds the figure exactly, and no saturation is needed. It reads as zero while the live bit is clear.
 
@@ -512,7 +512,7 @@ Each context owns a 2,048-entry region of the record SRAM, one byte per symbol (
 Idle control
 ------------
 
-The RTL today has two clock gates. ``cbd_idle_ctrl`` holds one gate for the whole job pipeline (scheduler, front, back, frame sync and record unit). Its enable is high while the scheduler holds a busy context or a token in flight, while the record unit holds a finish or a record, or while the allocator offers an init token, and the same level (``pipe_ram_enable``) is ANDed into the RAM enables of the front, the back and the matched filter. The scanner gates its FFT and bin pass with a gate of its own (enable ``busy_q || start``) and keeps its frame control and peak FIFO on ``clk_i``. The ring, the allocator and the register file run on ``clk_i``, and ``cbd_top`` ties ``test_en_i`` of both gates low. The split into unit domains and register banks below is specified but not yet built.
+The RTL today has two clock gates. ``cbd_idle_ctrl`` holds one gate for the whole job pipeline (scheduler, front, back, frame sync and record unit). Its enable is high while the scheduler holds a busy context or a token in flight, while the record unit holds a finish or a record, or while the allocator offers an init token, and the same level (``pipe_ram_enable``) is ANDed into the RAM enables of the front, the back and the matched filter. The scanner gates its FFT and bin pass with a gate of its own (enable ``busy_q || start``) and keeps its frame control and peak FIFO on ``clk_i``. The ring, the allocator and the register file run on ``clk_i``. The register banks below are built, each with its own gate, and ``cbd_top`` drives ``test_en_i`` of every gate, the two above included, from ``gate_test_en``. The split into unit domains is specified but not yet built, so today the banks of the job pipeline lie inside the pipeline gate's domain.
 
 With that gating ``make power`` puts the empty band at 29.2% of the 32-burst load (38.1 mW against 130.4 mW at the typical corner), where the limit is 20%. The allocator (23.2 mW, most of its flops being the tone table) and the register file (6.5 mW) draw it on the free-running clock. The scanner adds 7.9 mW, because the noise test runs near the scanner rate, where the engine works half of the time. At the nominal rate the scanner draws 2.3 mW and the empty band 25.0% of the load.
 
@@ -621,7 +621,9 @@ flop RAM row                       one word        write of that row            
 
 The allocator today writes ``tones_q <= tones_d`` as a whole, so ``entry_write[e]`` must be formed from the step that changes entry e: the apply step for the matched or the free entry, the release step for an entry that tracks the released context, and the age step for every entry that is not free. The counters write ``counters_q[k] <= next`` in every cycle today and must be rewritten in the bank form.
 
-``buffer_q`` is the matched filter's window of 80 words (the 64 samples kept per context and the 16 of the job). The history of all contexts is the 1P 2048x64 macro ``u_history``, which falls under the RAM rule below. Flop RAM rows are the arrays of ``cbd_sram_1p`` and ``cbd_sram_2p`` built in flops, which are all of them in the flop build and those of 4,096 bits or less in the macro build.
+``buffer_q`` is the matched filter's window of 80 words (the 64 samples kept per context and the 16 of the job). The history of all contexts is the 1P 2048x64 macro ``u_history``, which falls under the RAM rule below. Flop RAM rows are the rows of the ``cbd_sram_1p`` and ``cbd_sram_2p`` arrays of 4,096 bits or less, which are built in flops in both builds. A larger array is a macro in the macro build and only stands in for it in the flop build, so its rows take no gates there. With gates on those rows ``test-top-moderate`` had not finished after ten minutes and held about 3 GB, where it takes well under a minute.
+
+A unit on the pipeline clock has a second clock port, ``free_clk_i``, which ``cbd_top`` ties to ``clk_i`` and which feeds its bank gates and those of its flop RAMs.
 
 ``tick_due`` is the ring's flag that the next accepted sample is a tick, taken from the sample count alone. ``write_due_q``, ``commit_due_q`` and ``clear_due_q`` are set in ``cbd_regs`` at the end of an APB setup phase. ``write_due_q`` marks a write that will end without ``pslverr_o``, and the other two mark a write of bit 0 set to ``SEG_COMMIT`` and ``CNT_CLEAR``. ``cbd_regs`` already decodes the word and the error, the ``PILOT`` balance rule included, into ``decode_q`` at that edge. APB4 holds the request stable into the access phase (``apb_stable_a``), so these flops cover the write, and zero wait states are kept.
 
@@ -714,7 +716,7 @@ Channel assertion              From, to                    Signals
 
 The ring and the APB side of ``cbd_regs`` stay on ``clk_i`` and count as enabled in every cycle.
 
-The hold checks catch a beat or a write that a closed gate would lose. They can only fail in a run that forces ``gate_test_en`` high, which ``test-top-capacity-open`` and ``test-top-noise-open`` do from the testbench. Their records and counters must match the model as in the gated runs, so a result that depends on a gate shows there. Cover points mark an init token in the cycle after the last release, a release while another finish is queued, a finish refused by the record queue, a DDS update and a lock pulse while their receiver has no token, an allocator event in the cycle its state returns to idle, and a reset while a record is sent.
+The hold checks catch a beat or a write that a closed gate would lose. They can only fail in a run that forces ``gate_test_en`` high, which the ``test-top-banks-open-*`` runs and the last pass of ``test-regs`` do from the testbench, and they are compiled only there (``CBD_GATES_OPEN``) because the checks on every bank and flop RAM row took about two fifths of the CPU time of ``test-top-moderate``. A bank whose gate takes the write itself has no ``<bank>_write_covered_a``, because that check could not fail. The allocator checks instead that ``entry_write[e]`` is high in every step in which the next-state logic changes entry e (``tone_entry_write_complete_a``). Until the unit domains are built, ``cbd_top`` checks that the banks of the scheduler, the front and the matched filter open only while the pipeline enable is high (``<unit>_banks_in_domain_a``). Their records and counters must match the model as in the gated runs, so a result that depends on a gate shows there. Cover points mark an init token in the cycle after the last release, a release while another finish is queued, a finish refused by the record queue, a DDS update and a lock pulse while their receiver has no token, an allocator event in the cycle its state returns to idle, and a reset while a record is sent.
 
 Cycle budget
 ------------

@@ -137,7 +137,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - see the proofs below
    * - ``test-regs``
      - every register, reset values, PSLVERR cases, W1C, counters and saturation, shadow and commit, tick snapshot, first cycle after reset, C header
-     - every PSLVERR case, build without QPSK
+     - every PSLVERR case, build without QPSK, every bank gate open with the hold checks
    * - ``test-scheduler``
      - one token in flight, round-robin, token order, issue stage, lapped fetch at an accelerated rate, catch-up, clock gating, the proof properties as assertions
      - void job, abort
@@ -180,6 +180,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-random-start``
      - every flop and RAM of the block starts from random two-state values, then the modes test at 4,800 baud
      - ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` low through reset, every register at its reset value, first records word for word and equal to the transmitted bits
+   * - ``test-top-banks-open-*``
+     - the capacity, noise, register-write and APB tests with ``gate_test_en`` forced high from the testbench and the bank hold checks compiled in (``CBD_GATES_OPEN``)
+     - records word for word and counters as in the gated runs, no bank changes without its write
    * - ``test-top-no-qpsk-*``, ``test-top-no-esn0-*``
      - the modes test at 4,800 baud and the moderate test (both rates) in the builds with ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``, against the model reset with the same options
      - ``BUILD`` value, segments written with QPSK modes read back as BPSK and take BPSK bursts, Es/N0 field zero
@@ -221,7 +224,9 @@ SymbiYosys proves at small sizes what simulation reaches least often. Each harne
      - depth 24 and 28
      - job, abort, a job one sample before the abort point, contested grant, a context passed over three times, live edge, one and two records owed, duplicate finish, record with soft values, the first word of a second record
 
-The scheduler harness assumes at most one sample per cycle, a write count that starts anywhere and does not wrap, init tokens for idle contexts within 2^21 samples of the write count, retires only of tokens that have left, releases only of finished contexts with no token out, and fewer than 2^14 - 1 jobs per burst. The induction tasks add invariants that tie the registered compares, the kept start bits and the token's place to the harness's own full start samples. The pointer task runs on two contexts because each context's pointers are independent and the proof takes about six minutes.
+The scheduler harness assumes at most one sample per cycle, a write count that starts anywhere and does not wrap, init tokens for idle contexts within 2^21 samples of the write count, retires only of tokens that have left, releases only of finished contexts with no token out, and fewer than 2^14 - 1 jobs per burst. The induction tasks add invariants that tie the registered compares, the kept start bits and the token's place to the harness's own full start samples, and the issue stage's high part less one to its high part. The pointer task runs on two contexts because each context's pointers are independent and the proof takes about six minutes.
+
+The proofs step every flop on every clock and cannot take a derived clock, so the harnesses read ``formal/cbd_clock_gate.sv`` in place of the gate, which passes every edge as a gate with ``test_en_i`` high does. The proofs therefore cover the banks with their hold multiplexers but not the gate enables, which the simulations check.
 
 The record harness reads zero from the record RAM banks, because no control path reads them, so soft-value content is left to ``test-record``. The record proof is bounded because induction would need invariants over the finish queue and the header RAM. 24 cycles hold one whole record and the first word of the next (``second_record_c`` is reached in step 23).
 
