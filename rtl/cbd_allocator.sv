@@ -886,6 +886,7 @@ module cbd_allocator #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) !entry_write[e] |=> $stable(tones_q[e]))
     else $error("cbd_allocator: tone entry %0d changed without a write", e);
 `endif
+
   end
 `endif
 `endif

@@ -15,7 +15,7 @@ module cbd_regs #(
     input logic clk_i,
     input logic test_en_i,
     // verilator lint_off SYNCASYNCNET
-    input logic rst_ni, // also disables the assertions
+    input logic rst_ni,  // also disables the assertions
     // verilator lint_on SYNCASYNCNET
 
     // APB4
@@ -329,11 +329,6 @@ module cbd_regs #(
     end
   end
 
-  // Gate enable of one writable word
-  function automatic logic word_due(logic [WordW-1:0] address);
-    return write_due_q && decode_q.word == address;
-  endfunction
-
   // READ DATA
 
   always_comb begin
@@ -412,8 +407,8 @@ module cbd_regs #(
 
   assign ctrl_write      = write && decode_q.word == AddrCtrl;
   assign irq_mask_write  = write && decode_q.word == AddrIrqMask;
-  assign ctrl_enable     = word_due(AddrCtrl);
-  assign irq_mask_enable = word_due(AddrIrqMask);
+  assign ctrl_enable     = write_due_q && decode_q.word == AddrCtrl;
+  assign irq_mask_enable = write_due_q && decode_q.word == AddrIrqMask;
 
   cbd_clock_gate u_ctrl_gate (
       .clk_i    (clk_i),
@@ -453,8 +448,8 @@ module cbd_regs #(
     logic [31:0] setting_q;
     logic        setting_clk;
 
-    assign setting_write[s] = write && decode_q.setting_hit && decode_q.setting_index == 4'(s);
-    assign setting_enable[s] = word_due(AddrSettings + WordW'(s));
+    assign setting_write[s]  = write && decode_q.setting_hit && decode_q.setting_index == 4'(s);
+    assign setting_enable[s] = write_due_q && decode_q.word == AddrSettings + WordW'(s);
 
     cbd_clock_gate u_gate (
         .clk_i    (clk_i),
@@ -480,11 +475,13 @@ module cbd_regs #(
 
   for (genvar n = 0; n < NumSegments; n++) begin : g_shadow
     for (genvar f = 0; f < 3; f++) begin : g_field
+      localparam logic [WordW-1:0] FieldAddr = AddrSegments + WordW'(4 * n + f);
+
       logic field_clk;
 
       assign shadow_write[n][f] = write && decode_q.segment_hit &&
           decode_q.segment_index == 2'(n) && decode_q.segment_field == 2'(f);
-      assign shadow_enable[n][f] = word_due(AddrSegments + WordW'(4 * n + f));
+      assign shadow_enable[n][f] = write_due_q && decode_q.word == FieldAddr;
 
       cbd_clock_gate u_gate (
           .clk_i    (clk_i),
@@ -518,10 +515,10 @@ module cbd_regs #(
 
         assign shadow_q[n].high = high_q;
       end else begin : g_config
-        logic                  enable_q;
-        cbd_pkg::mode_e        mode_q;
-        cbd_pkg::rate_e        rate_q;
-        logic [PayloadW-1:0]   payload_len_q;
+        logic                          enable_q;
+        cbd_pkg::mode_e                mode_q;
+        cbd_pkg::rate_e                rate_q;
+        logic           [PayloadW-1:0] payload_len_q;
 
         always_ff @(posedge field_clk or negedge rst_ni) begin
           if (!rst_ni) begin
@@ -583,7 +580,7 @@ module cbd_regs #(
 
   assign irq_status_write = |irq_events || (write && decode_q.word == AddrIrqStatus);
   assign irq_status_enable = front_events_i.drop || last_word_i || front_events_i.scan_late ||
-      word_due(AddrIrqStatus);
+      write_due_q && decode_q.word == AddrIrqStatus;
 
   cbd_clock_gate u_irq_status_gate (
       .clk_i    (clk_i),
@@ -681,7 +678,7 @@ module cbd_regs #(
   logic worst_catchup_enable;
   logic worst_catchup_clk;
 
-  assign worst_catchup_write = cnt_clear || (back_events_i.record && catchup_i > worst_catchup_q);
+  assign worst_catchup_write  = cnt_clear || (back_events_i.record && catchup_i > worst_catchup_q);
   assign worst_catchup_enable = clear_due_q || last_word_i;
 
   cbd_clock_gate u_worst_catchup_gate (
@@ -816,8 +813,7 @@ module cbd_regs #(
 
   for (genvar s = 0; s < NumSettings; s++) begin : g_setting_check
     setting_write_covered_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        setting_write[s] |-> setting_enable[s])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) setting_write[s] |-> setting_enable[s])
     else $error("cbd_regs: setting %0d written with its gate closed", s);
   end
 
@@ -851,6 +847,12 @@ module cbd_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_status_write |-> irq_status_enable)
   else $error("cbd_regs: IRQ_STATUS written with its gate closed");
 
+  snapshot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_tick_i |=> snap_ctrl_q == $past(
+      ctrl_q
+  ))
+  else $error("cbd_regs: snapshot differs from the registers at the tick");
+
   // Register banks: no bank moves without its write. These run with the gates forced open, where
   // a missing hold multiplexer would show.
 `ifdef CBD_GATES_OPEN
@@ -864,25 +866,29 @@ module cbd_regs #(
 
   for (genvar s = 0; s < NumSettings; s++) begin : g_setting_hold
     setting_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !setting_write[s] |=> $stable(settings_q[s]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !setting_write[s] |=> $stable(
+        settings_q[s]
+    ))
     else $error("cbd_regs: setting %0d changed without a write", s);
 
     snapshot_setting_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !frame_tick_i |=> $stable(snap_settings_q[s]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !frame_tick_i |=> $stable(
+        snap_settings_q[s]
+    ))
     else $error("cbd_regs: snapshot of setting %0d changed without a tick", s);
   end
 
   for (genvar n = 0; n < NumSegments; n++) begin : g_shadow_hold
     shadow_low_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !shadow_write[n][0] |=> $stable(shadow_q[n].low))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !shadow_write[n][0] |=> $stable(
+        shadow_q[n].low
+    ))
     else $error("cbd_regs: shadow low edge of segment %0d changed without a write", n);
 
     shadow_high_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !shadow_write[n][1] |=> $stable(shadow_q[n].high))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !shadow_write[n][1] |=> $stable(
+        shadow_q[n].high
+    ))
     else $error("cbd_regs: shadow high edge of segment %0d changed without a write", n);
 
     shadow_config_hold_a :
@@ -904,27 +910,24 @@ module cbd_regs #(
 
   for (genvar c = 0; c < NumCounters; c++) begin : g_counter_hold
     counter_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !counter_write[c] |=> $stable(counters_q[c]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !counter_write[c] |=> $stable(
+        counters_q[c]
+    ))
     else $error("cbd_regs: counter %0d changed without an event or a clear", c);
   end
 
   worst_catchup_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !worst_catchup_write |=> $stable(worst_catchup_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !worst_catchup_write |=> $stable(
+      worst_catchup_q
+  ))
   else $error("cbd_regs: WORST_CATCHUP changed without a write");
 
   irq_status_hold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !irq_status_write |=> $stable(irq_status_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !irq_status_write |=> $stable(
+      irq_status_q
+  ))
   else $error("cbd_regs: IRQ_STATUS changed without an event or a write");
 `endif
-
-  snapshot_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_tick_i |=> snap_ctrl_q == $past(
-      ctrl_q
-  ))
-  else $error("cbd_regs: snapshot differs from the registers at the tick");
 `endif
 
 endmodule

@@ -369,15 +369,6 @@ module cbd_scanner #(
     $error("cbd_scanner: PeakDepth below 2 or ring shorter than a frame");
   end
 
-`ifdef CBD_GATES_OPEN
-  for (genvar r = 0; r < PeakDepth; r++) begin : g_peak_row_check
-    peak_row_hold_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !peak_row_write[r] |=> $stable(peak_fifo_q[r]))
-    else $error("cbd_scanner: peak FIFO row %0d changed without a push", r);
-  end
-`endif
-
   fifo_no_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    push_fire |-> peak_count_q < PeakCountW'(PeakDepth))
@@ -432,6 +423,16 @@ module cbd_scanner #(
   count_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !$isunknown(count_i))
   else $error("cbd_scanner: unknown count at the tick");
+
+`ifdef CBD_GATES_OPEN
+  for (genvar r = 0; r < PeakDepth; r++) begin : g_peak_row_check
+    peak_row_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !peak_row_write[r] |=> $stable(
+        peak_fifo_q[r]
+    ))
+    else $error("cbd_scanner: peak FIFO row %0d changed without a push", r);
+  end
+`endif
 `endif
 
 endmodule

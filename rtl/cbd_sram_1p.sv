@@ -194,6 +194,7 @@ module cbd_sram_1p #(
       end
     end
 `endif
+
   end
 
   // ASSERTIONS

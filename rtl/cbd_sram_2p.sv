@@ -199,6 +199,7 @@ module cbd_sram_2p #(
       end
     end
 `endif
+
   end
 
   // ASSERTIONS
