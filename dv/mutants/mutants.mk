@@ -47,6 +47,8 @@ mutant-test-back:
 
 # Rows with an equivalent disposition. The checker compares a snapshot of rtl/ with a copy of the
 # same snapshot that carries the row, so that edits to rtl/ during the run cannot reach the proof.
+# The snapshot takes the proofs' clock gate, which passes every edge, because the checker cannot
+# take a derived clock.
 # The two proofs take about four minutes together, so they are not part of make test.
 EQY ?= eqy
 MUTANT_PROOF_OUT = $(BUILD)/mutant_proofs
@@ -60,6 +62,7 @@ $(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
 	rm -rf $(MUTANT_PROOF_OUT)/$*
 	mkdir -p $(MUTANT_PROOF_OUT)/$*/gold $(MUTANT_PROOF_OUT)/$*/gate
 	cp rtl/*.sv $(MUTANT_PROOF_OUT)/$*/gold
+	cp formal/cbd_clock_gate.sv $(MUTANT_PROOF_OUT)/$*/gold
 	cp $(MUTANT_PROOF_OUT)/$*/gold/*.sv $(MUTANT_PROOF_OUT)/$*/gate
 	$(PYTHON) formal/mutants/plant.py --table $(MUTANT_TABLE) --row $* $(MUTANT_PROOF_OUT)/$*/gate
 	cd $(MUTANT_PROOF_OUT)/$* && $(EQY) -f -j 2 -d eqy $(CURDIR)/formal/mutants/$*.eqy > eqy.log 2>&1 \

@@ -1,11 +1,11 @@
 # Both designs start from their own reset state, which is all that the row changes
 [gold]
-read_slang -DSYNTHESIS gold/cbd_pkg.sv gold/cbd_allocator.sv --top cbd_allocator
+read_slang -DSYNTHESIS gold/cbd_pkg.sv gold/cbd_clock_gate.sv gold/cbd_allocator.sv --top cbd_allocator
 prep -top cbd_allocator
 sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -w
 
 [gate]
-read_slang -DSYNTHESIS gate/cbd_pkg.sv gate/cbd_allocator.sv --top cbd_allocator
+read_slang -DSYNTHESIS gate/cbd_pkg.sv gate/cbd_clock_gate.sv gate/cbd_allocator.sv --top cbd_allocator
 prep -top cbd_allocator
 sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -w
 
