@@ -716,7 +716,7 @@ Channel assertion              From, to                    Signals
 
 The ring and the APB side of ``cbd_regs`` stay on ``clk_i`` and count as enabled in every cycle.
 
-The hold checks catch a beat or a write that a closed gate would lose. They can only fail in a run that forces ``gate_test_en`` high, which the ``test-top-banks-open-*`` runs and the last pass of ``test-regs`` do from the testbench, and they are compiled only there (``CBD_GATES_OPEN``) because the checks on every bank and flop RAM row took about two fifths of the CPU time of ``test-top-moderate``. A bank whose gate takes the write itself has no ``<bank>_write_covered_a``, because that check could not fail. The allocator checks instead that ``entry_write[e]`` is high in every step in which the next-state logic changes entry e (``tone_entry_write_complete_a``). Until the unit domains are built, ``cbd_top`` checks that the banks of the scheduler, the front and the matched filter open only while the pipeline enable is high (``<unit>_banks_in_domain_a``). Their records and counters must match the model as in the gated runs, so a result that depends on a gate shows there. Cover points mark an init token in the cycle after the last release, a release while another finish is queued, a finish refused by the record queue, a DDS update and a lock pulse while their receiver has no token, an allocator event in the cycle its state returns to idle, and a reset while a record is sent.
+The hold checks catch a beat or a write that a closed gate would lose. They can only fail in a run that forces ``gate_test_en`` high, which the ``test-top-banks-open-*`` runs and the last pass of ``test-regs`` do from the testbench, and they are compiled only there (``CBD_GATES_OPEN``) because the checks on every bank and flop RAM row took about two fifths of the CPU time of ``test-top-moderate``. The records and counters of those runs must match the model as in the gated runs, so a result that depends on a gate shows there. A bank whose gate takes the write itself has no ``<bank>_write_covered_a``, because that check could not fail. The allocator checks instead that ``entry_write[e]`` is high in every step in which the next-state logic changes entry e (``tone_entry_write_complete_a``). Until the unit domains are built, ``cbd_top`` checks that the banks of the scheduler, the front and the matched filter open only while the pipeline enable is high (``<unit>_banks_in_domain_a``). Cover points mark an init token in the cycle after the last release, a release while another finish is queued, a finish refused by the record queue, a DDS update and a lock pulse while their receiver has no token, an allocator event in the cycle its state returns to idle, and a reset while a record is sent.
 
 Cycle budget
 ------------
