@@ -251,12 +251,14 @@ module cbd_scanner #(
       .Depth(Points),
       .Width(WordW)
   ) u_fft_ram (
-      .clk_i  (clk_engine),
-      .en_i   (ram_en),
-      .we_i   (fft_ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(fft_ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i     (clk_engine),
+      .free_clk_i(clk_i),
+      .test_en_i (test_en_i),
+      .en_i      (ram_en),
+      .we_i      (fft_ram_we),
+      .addr_i    (ram_addr),
+      .wdata_i   (fft_ram_wdata),
+      .rdata_o   (ram_rdata)
   );
 
   assign mul_a = (engine_q == EngineBins) ? bins_mul_a : fft_mul_a;
@@ -307,6 +309,8 @@ module cbd_scanner #(
       .peak_t    (peak_t)
   ) u_bins (
       .clk_i       (clk_engine),
+      .free_clk_i  (clk_i),
+      .test_en_i   (test_en_i),
       .rst_ni      (rst_ni),
       .start_i     (bins_start),
       .frame_i     (frame_q[FrameW-1:0]),
@@ -361,10 +365,29 @@ module cbd_scanner #(
     end
   end
 
-  always_ff @(posedge clk_scan) begin
-    if (push_fire) begin
-      peak_fifo_q[peak_wr_q] <= push;
+  // One gate per row, opened by the push into it
+  logic [PeakDepth-1:0] peak_row_write;
+
+  for (genvar r = 0; r < PeakDepth; r++) begin : g_peak_row
+    peak_t row_q;
+    logic  row_clk;
+
+    assign peak_row_write[r] = push_fire && peak_wr_q == PeakPtrW'(r);
+
+    cbd_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (peak_row_write[r]),
+        .test_en_i(test_en_i),
+        .clk_o    (row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      if (peak_row_write[r]) begin
+        row_q <= push;
+      end
     end
+
+    assign peak_fifo_q[r] = row_q;
   end
 
   // ASSERTIONS
@@ -451,6 +474,16 @@ module cbd_scanner #(
   count_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !$isunknown(count_i))
   else $error("cbd_scanner: unknown count at the tick");
+
+`ifdef CBD_GATES_OPEN
+  for (genvar r = 0; r < PeakDepth; r++) begin : g_peak_row_check
+    peak_row_hold_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !peak_row_write[r] |=> $stable(
+        peak_fifo_q[r]
+    ))
+    else $error("cbd_scanner: peak FIFO row %0d changed without a push", r);
+  end
+`endif
 `endif
 
 endmodule

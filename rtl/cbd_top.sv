@@ -60,6 +60,8 @@ module cbd_top #(
 
   logic [CountW-1:0] write_count;
   logic              frame_tick;
+  logic              tick_due;
+  logic              last_word;
 
   logic      scan_req_valid;
   logic      scan_req_ready;
@@ -168,12 +170,14 @@ module cbd_top #(
       .rsp_t(ring_rsp_t)
   ) u_ring (
       .clk_i            (clk_i),
+      .test_en_i        (gate_test_en),
       .rst_ni           (rst_n),
       .s_axis_tvalid_i  (s_axis_tvalid_i),
       .s_axis_tready_o  (s_axis_tready_o),
       .s_axis_tdata_i   (s_axis_tdata_i),
       .count_o          (write_count),
       .tick_o           (frame_tick),
+      .tick_due_o       (tick_due),
       .frame_o          (),
       .scan_req_valid_i (scan_req_valid),
       .scan_req_ready_o (scan_req_ready),
@@ -230,6 +234,8 @@ module cbd_top #(
       .events_t   (front_events_t)
   ) u_allocator (
       .clk_i          (alloc_clk),
+      .free_clk_i     (clk_i),
+      .test_en_i      (gate_test_en),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .peak_valid_i   (peak_valid),
@@ -305,6 +311,8 @@ module cbd_top #(
       .token_t(token_t)
   ) u_scheduler (
       .clk_i          (sched_clk),
+      .free_clk_i     (clk_i),
+      .test_en_i      (gate_test_en),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .init_valid_i   (init_valid),
@@ -336,6 +344,8 @@ module cbd_top #(
       .freq_update_t(freq_update_t)
   ) u_front (
       .clk_i             (front_clk),
+      .free_clk_i        (clk_i),
+      .test_en_i         (gate_test_en),
       .rst_ni            (rst_n),
       .token_valid_i     (job_valid),
       .token_ready_o     (job_ready),
@@ -366,6 +376,8 @@ module cbd_top #(
       .loop_cfg_t   (loop_cfg_t)
   ) u_back (
       .clk_i             (back_clk),
+      .free_clk_i        (clk_i),
+      .test_en_i         (gate_test_en),
       .rst_ni            (rst_n),
       .beat_valid_i      (front_valid),
       .beat_ready_o      (front_ready),
@@ -391,6 +403,8 @@ module cbd_top #(
       .header_t   (header_t)
   ) u_frame_sync (
       .clk_i           (sync_clk),
+      .free_clk_i      (clk_i),
+      .test_en_i       (gate_test_en),
       .rst_ni          (rst_n),
       .beat_valid_i    (back_valid),
       .beat_ready_o    (back_ready),
@@ -420,6 +434,8 @@ module cbd_top #(
       .header_t   (header_t)
   ) u_record_out (
       .clk_i           (record_clk),
+      .free_clk_i      (clk_i),
+      .test_en_i       (gate_test_en),
       .rst_ni          (rst_n),
       .write_i         (rec_write),
       .write_data_i    (rec_write_data),
@@ -445,6 +461,8 @@ module cbd_top #(
 
   // REGISTERS
 
+  assign last_word = m_axis_tvalid_o && m_axis_tlast_o;
+
   always_comb begin
     front_events           = alloc_events;
     front_events.frame     = scan_frame_event;
@@ -467,6 +485,7 @@ module cbd_top #(
       .back_events_t (back_events_t)
   ) u_regs (
       .clk_i           (clk_i),
+      .test_en_i       (gate_test_en),
       .rst_ni          (rst_n),
       .psel_i          (psel_i),
       .penable_i       (penable_i),
@@ -488,7 +507,9 @@ module cbd_top #(
       .expired_count_i (expired_count),
       .back_events_i   (back_events),
       .catchup_i       (record_catchup),
+      .last_word_i     (last_word),
       .frame_tick_i    (frame_tick),
+      .tick_due_i      (tick_due),
       .scan_enable_o   (scan_enable),
       .scan_cfg_o      (scan_cfg),
       .alloc_enable_o  (alloc_enable),
@@ -666,6 +687,20 @@ module cbd_top #(
                    $stable({init_valid, init_token, alloc_busy, alloc_events, expired_count,
                             peak_ready}))
   else $error("cbd_top: allocator changed in a cycle with its enable low");
+
+  // Banks of the job pipeline open only in cycles in which their unit's domain is open
+  sched_banks_in_domain_a :
+  assert property (disable iff (!rst_n) u_scheduler.bank_open |-> sched_enable)
+  else $error("cbd_top: scheduler bank written while its domain is closed");
+
+  front_banks_in_domain_a :
+  assert property (disable iff (!rst_n) u_front.u_lane.bank_open |-> front_enable)
+  else $error("cbd_top: DDS word written while its domain is closed");
+
+  matched_filter_banks_in_domain_a :
+  assert property (disable iff (!rst_n)
+      u_back.u_datapath.u_matched_filter.bank_open |-> back_enable)
+  else $error("cbd_top: matched-filter buffer written while its domain is closed");
 `endif
 
 endmodule

@@ -52,6 +52,8 @@ mutant-test-back:
 
 # Rows with an equivalent disposition. The checker compares a snapshot of rtl/ with a copy of the
 # same snapshot that carries the row, so that edits to rtl/ during the run cannot reach the proof.
+# The snapshot takes the proofs' clock gate, which passes every edge, because the checker cannot
+# take a derived clock.
 EQY ?= eqy
 MUTANT_PROOF_OUT = $(BUILD)/mutant_proofs
 MUTANT_PROOF_TIMEOUT ?= 3600
@@ -70,6 +72,7 @@ $(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
 	rm -rf $(MUTANT_PROOF_OUT)/$*
 	mkdir -p $(MUTANT_PROOF_OUT)/$*/gold $(MUTANT_PROOF_OUT)/$*/gate
 	cp rtl/*.sv $(MUTANT_PROOF_OUT)/$*/gold
+	cp formal/cbd_clock_gate.sv $(MUTANT_PROOF_OUT)/$*/gold
 	cp $(MUTANT_PROOF_OUT)/$*/gold/*.sv $(MUTANT_PROOF_OUT)/$*/gate
 	$(PYTHON) formal/mutants/plant.py --table $(MUTANT_TABLE) --row $* $(MUTANT_PROOF_OUT)/$*/gate
 	cd $(MUTANT_PROOF_OUT)/$* && timeout $(MUTANT_PROOF_TIMEOUT) $(EQY) -f -j 2 -d eqy \

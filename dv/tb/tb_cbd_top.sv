@@ -1205,8 +1205,13 @@ module tb_cbd_top;
     if (BuildEsn0) $fatal(1, "tb_cbd_top: CBD_NO_ESN0 is defined but the configuration has Es/N0");
 `endif
     tb_info($sformatf("build with QPSK %b, with Es/N0 %b", BuildQpsk, BuildEsn0));
-    if ($test$plusargs("GATES_OPEN")) begin
-      gates_open = 1'b1;
+    // Open runs pass every clock edge to every domain and bank, so a result that rests on a gate
+    // shows as a mismatch. The bank hold checks are built only with CBD_GATES_OPEN.
+`ifdef CBD_GATES_OPEN
+    gates_open = 1'b1;
+`endif
+    if ($test$plusargs("GATES_OPEN")) gates_open = 1'b1;
+    if (gates_open) begin
 `ifdef CBD_GATE_LEVEL
       $fatal(1, "tb_cbd_top: the netlist has no test enable net to force");
 `else

@@ -92,6 +92,8 @@ module tb_cbd_scheduler;
 
   cbd_scheduler u_scheduler (
       .clk_i          (sched_clk),
+      .free_clk_i     (clk),
+      .test_en_i      (1'b0),
       .rst_ni         (rst_n),
       .write_count_i  (write_count),
       .init_valid_i   (init_valid),
@@ -114,6 +116,8 @@ module tb_cbd_scheduler;
 
   cbd_front u_front (
       .clk_i             (front_clk),
+      .free_clk_i        (clk),
+      .test_en_i         (1'b0),
       .rst_ni            (rst_n),
       .token_valid_i     (token_valid),
       .token_ready_o     (token_ready),
