@@ -61,7 +61,6 @@ module cbd_top #(
   logic [CountW-1:0] write_count;
   logic              frame_tick;
   logic              tick_due;
-  logic              last_word;
 
   logic      scan_req_valid;
   logic      scan_req_ready;
@@ -460,8 +459,6 @@ module cbd_top #(
   );
 
   // REGISTERS
-
-  assign last_word = m_axis_tvalid_o && m_axis_tlast_o;
 
   always_comb begin
     front_events           = alloc_events;
