@@ -1164,7 +1164,7 @@ module tb_cbd_top;
   function automatic void record_digest();
     longint unsigned digest = 0;
     foreach (dut_records[r])
-      foreach (dut_records[r].words[w]) digest = digest * 1_000_003 + dut_records[r].words[w];
+      foreach (dut_records[r].words[w]) digest = digest * 1_000_003 + 64'(dut_records[r].words[w]);
     tb_info($sformatf("record digest %016h over %0d records", digest, dut_records.size()));
   endfunction
 
