@@ -41,6 +41,7 @@ TESTS :=
 KNOWN_ISSUES :=
 
 include syn/synth.mk
+include syn/pnr/pnr.mk
 include tools/tools.mk
 include $(sort $(wildcard dv/*.mk dv/*/*.mk))
 
