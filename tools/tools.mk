@@ -37,3 +37,35 @@ synth:
 		"defines=$(SYNTH_DEFINES)" "units=$(SYNTH_UNITS)" 2>&1 | tee $(SYNTH_OUT)/synth.log
 	$(PYTHON) tools/synth_report.py $(SYNTH_OUT) --top $(SYNTH_TOP) --log $(SYNTH_OUT)/synth.log \
 		--liberty $(SYNTH_CELL_LIB) --corner $(SYNTH_CORNER) --output $(SYNTH_OUT)/summary.txt
+
+# LAYOUT BY UNIT
+
+# syn/pnr/pnr.mk gives PNR_UNITS, PNR_OUT and PNR_SDC, and runs the flow with PNR_OPENROAD_EXE.
+PNR_OPENROAD_EXE ?= /usr/local/bin/laypnr
+PNR_SYNTH_THREADS ?= 3
+PNR_SRAM_LIBS = $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/*_$(SYNTH_CORNER).lib))
+
+# Each unit is synthesized alone, flat, with the stages that guide the equivalence check.
+$(PNR_OUT)/%/synth/netlist.v: $(RTL_FILES) $(PNR_SDC) tools/unit_synth.tcl
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	gatesyn tools/unit_synth.tcl top=$* rtl_list=$(RTL_LIST) sdc=$(PNR_SDC) out=$(@D) \
+		stages=$(@D)/stages threads=$(PNR_SYNTH_THREADS) corner=$(SYNTH_CORNER) \
+		"defines=$(SYNTH_DEFINES)" > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	mv $(@D)/$*.v $@
+
+# EQUIVALENCE OF THE ROUTED NETLIST
+
+# The check runs in the unit's folder, since it refuses inputs in its working folder. Only exit 0
+# passes; a difference (1), no answer (2) or a refused input fails the target.
+$(PNR_OUT)/%/eq/equivalent: $(PNR_OUT)/%/flow/routed.v $(PNR_OUT)/%/synth/netlist.v
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	gatesyn ref --top $* --lib $(SYNTH_CELL_LIB) $(addprefix --lib ,$(PNR_SRAM_LIBS)) \
+		-o $(@D)/ref.v --findings $(@D)/ref.findings $(addprefix +define+,$(SYNTH_DEFINES)) \
+		-f $(RTL_LIST) > $(@D)/ref.log 2>&1 || { cat $(@D)/ref.log; exit 1; }
+	tools/eq_job.sh $* $(SYNTH_CELL_LIB) $(PNR_SRAM_LIBS) > $(@D)/job.yaml
+	cd $(PNR_OUT)/$* && eqcheck --config eq/job.yaml > eq/eqcheck.out 2>&1; \
+		status=$$?; tail -3 eq/eqcheck.out; \
+		echo "$* equivalence exit $$status" > eq/verdict.txt; test $$status -eq 0
+	touch $@
