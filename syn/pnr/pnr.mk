@@ -37,7 +37,9 @@ $(foreach unit,$(PNR_UNITS),$(eval eqcheck-$(unit): $(PNR_OUT)/$(unit)/eq/equiva
 # Equivalence of each routed netlist with its RTL, on the layouts of make pnr
 eqcheck: $(foreach unit,$(PNR_UNITS),$(PNR_OUT)/$(unit)/eq/equivalent)
 
-pnr-units: $(foreach unit,$(PNR_UNITS),$(PNR_OUT)/$(unit)/flow/routed.v $(PNR_OUT)/$(unit)/eq/equivalent)
+# Every layout comes first, since an equivalence check can take up to its budget of an hour.
+pnr-units: $(foreach unit,$(PNR_UNITS),$(PNR_OUT)/$(unit)/flow/routed.v) \
+	$(foreach unit,$(PNR_UNITS),$(PNR_OUT)/$(unit)/eq/equivalent)
 
 # Layout and equivalence of every unit, then the summary, which fails on any missed check or
 # unread report. A unit that fails does not stop the others.

@@ -134,11 +134,15 @@ def unit_summary(root, unit):
         raise ReportError(f"{flow / 'time.txt'}: unparsed")
     summary["wall_s"] = int(time_text[1])
 
-    verdict = read_text(root / unit / "eq" / "verdict.txt").split()
-    if len(verdict) != 4 or verdict[:3] != [unit, "equivalence", "exit"]:
-        raise ReportError(f"{root / unit / 'eq' / 'verdict.txt'}: unparsed")
-    summary["equivalence"] = int(verdict[3])
     return summary
+
+
+def read_verdict(root, unit):
+    path = root / unit / "eq" / "verdict.txt"
+    verdict = read_text(path).split()
+    if len(verdict) != 4 or verdict[:3] != [unit, "equivalence", "exit"]:
+        raise ReportError(f"{path}: unparsed")
+    return int(verdict[3])
 
 
 def unit_faults(summary):
@@ -153,8 +157,6 @@ def unit_faults(summary):
             faults.append(f"setup slack {setup:.3f} ns at {corner}")
         if hold < 0:
             faults.append(f"hold slack {hold:.3f} ns at {corner}")
-    if summary["equivalence"] != 0:
-        faults.append(f"equivalence not proved (exit {summary['equivalence']})")
     return faults
 
 
@@ -174,10 +176,17 @@ def main():
     problems = []
     for unit in args.units:
         try:
+            equivalence = read_verdict(args.root, unit)
+            if equivalence != 0:
+                problems.append(f"{unit}: equivalence not proved (exit {equivalence})")
+        except ReportError as error:
+            equivalence = None
+            problems.append(f"{unit}: {error}")
+        try:
             summary = unit_summary(args.root, unit)
         except ReportError as error:
             problems.append(f"{unit}: {error}")
-            lines.append(f"{unit:<16} report missing or unparsed")
+            lines.append(f"{unit:<16} layout report missing or unparsed")
             continue
         slow, fast = summary["corners"]["slow"], summary["corners"]["fast"]
         lines.append(
@@ -185,7 +194,7 @@ def main():
             f"{slow[0]:>10.3f} {slow[1]:>9.3f} {fast[0]:>10.3f} {fast[1]:>9.3f} "
             f"{summary['stdcells']:>6} {summary['stdcell_area']:>9.0f} {summary['macro_area']:>10.0f} "
             f"{summary['core_area']:>10.0f} {summary['wall_s']:>6} "
-            f"{'pass' if summary['equivalence'] == 0 else 'fail':>5}")
+            f"{'none' if equivalence is None else 'pass' if equivalence == 0 else 'fail':>5}")
         problems.extend(f"{unit}: {fault}" for fault in unit_faults(summary))
         failing_paths.extend((unit, *path) for path in summary["failing"])
 
