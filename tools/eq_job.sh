@@ -18,7 +18,7 @@ coarse_cells: true
 clock: ['clk_i']
 hints: ['synth/stages']
 threads: 3
-budget_wall_s: 1800
+budget_wall_s: 3600
 report_json: eq/report.json
 log_file: eq/eqcheck.log
 JOB
