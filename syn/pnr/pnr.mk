@@ -17,6 +17,10 @@ pnr_results = $(PNR_OUT)/$(1)/flow/results/ihp-sg13g2/$(1)/base
 # One layout at a time, to keep within the memory the machine shares
 .NOTPARALLEL: pnr-units eqcheck
 
+# Unit netlists stay after the run, since the layout reads them, and a missing one is not built
+# again while its layout is newer than the sources.
+.SECONDARY: $(foreach unit,$(PNR_UNITS),$(PNR_OUT)/$(unit)/synth/netlist.v)
+
 # The flow starts from an empty folder, so that no stage of an older run is taken.
 $(PNR_OUT)/%/flow/routed.v: $(PNR_OUT)/%/synth/netlist.v $(PNR_FLOW_FILES)
 	rm -rf $(@D)
