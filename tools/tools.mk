@@ -58,7 +58,7 @@ $(PNR_OUT)/%/synth/netlist.v: $(RTL_FILES) $(PNR_SDC) tools/unit_synth.tcl
 
 # The check runs in the unit's folder, since it refuses inputs in its working folder. Only exit 0
 # passes; a difference (1), no answer (2) or a refused input fails the target.
-$(PNR_OUT)/%/eq/equivalent: $(PNR_OUT)/%/flow/routed.v $(PNR_OUT)/%/synth/netlist.v
+$(PNR_OUT)/%/eq/equivalent: $(PNR_OUT)/%/flow/routed.v
 	rm -rf $(@D)
 	mkdir -p $(@D)
 	gatesyn ref --top $* --lib $(SYNTH_CELL_LIB) $(addprefix --lib ,$(PNR_SRAM_LIBS)) \
