@@ -616,16 +616,17 @@ shadow segment words               per word        ``write`` to that word       
 active segment table               all             ``seg_commit``                                ``commit_due_q``
 tick snapshot                      all             ``frame_tick``                                ``tick_due``
 ``counters_q[k]``                  32 each         the counter's event or ``cnt_clear``          the event, or ``last_word`` for the record
-                                                                                                 counters, or ``clear_due_q``
+                                                                                                 counters, ``tick_due`` for ``CNT_SCAN_LATE``,
+                                                                                                 or ``clear_due_q``
 ``worst_catchup_q``                32              ``record_o`` with a larger catch-up, or       ``last_word`` or ``clear_due_q``
                                                    ``cnt_clear``
-``irq_status_q``                   4               any interrupt event, ``IRQ_STATUS`` write     ``events_q.drop``, ``last_word``, ``late_event_o``,
+``irq_status_q``                   4               any interrupt event, ``IRQ_STATUS`` write     ``events_q.drop``, ``last_word``, ``tick_due``,
                                                                                                  or ``write_due_q`` for ``IRQ_STATUS``
 scanner peak FIFO row              83 per row      push into that row                            the write
 flop RAM row                       one word        write of that row                             the write
 =================================  ==============  ============================================  ====================================================
 
-The allocator today writes ``tones_q <= tones_d`` as a whole, so ``entry_write[e]`` must be formed from the step that changes entry e: the apply step for the matched or the free entry, the release step for an entry that tracks the released context, and the age step for every entry that is not free. The counters write ``counters_q[k] <= next`` in every cycle today and must be rewritten in the bank form.
+The allocator forms ``entry_write[e]`` from the step that changes entry e: the apply step for the matched or the free entry, the release step for an entry that tracks the released context, and the age step for every entry that is not free.
 
 ``buffer_q`` is the matched filter's window of 80 words (the 64 samples kept per context and the 16 of the job). The history of all contexts is the 1P 2048x64 macro ``u_history``, which falls under the RAM rule below. Flop RAM rows are the rows of the ``cbd_sram_1p`` and ``cbd_sram_2p`` arrays of 4,096 bits or less, which are built in flops in both builds. A larger array is a macro in the macro build and only stands in for it in the flop build, so its rows take no gates there. With gates on those rows ``test-top-moderate`` had not finished after ten minutes and held about 3 GB, where it takes well under a minute.
 
@@ -653,6 +654,7 @@ Enable                           Port term                                      
 ``scan``                         ``s_axis_tvalid_i`` through ``frame_tick``     4.69 / 0.20 ns          ``tick_near``
 record event banks               ``m_axis_tready_i`` through ``record_o``       6.25 / 0.20 ns          ``last_word``
 tick snapshot                    ``s_axis_tvalid_i`` through ``frame_tick``     4.69 / 0.20 ns          ``tick_due``
+late-frame event banks           ``s_axis_tvalid_i`` through ``late_event_o``   4.69 / 0.20 ns          ``tick_due``
 RW and shadow segment words      ``psel_i``, ``penable_i``, ``pwrite_i``        6.25 / 0.20 ns          ``write_due_q`` and ``decode_q.word``
 ``IRQ_STATUS`` write             ``psel_i``, ``penable_i``, ``pwrite_i``        6.25 / 0.20 ns          ``write_due_q`` and ``decode_q.word``
 active segment table             the same and ``pwdata_i[0]``                   6.25 / 0.20 ns          ``commit_due_q``

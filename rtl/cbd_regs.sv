@@ -579,7 +579,9 @@ module cbd_regs #(
   logic irq_status_clk;
 
   assign irq_status_write = |irq_events || (write && decode_q.word == AddrIrqStatus);
-  assign irq_status_enable = front_events_i.drop || last_word_i || front_events_i.scan_late ||
+  // The late-frame event follows s_axis_tvalid_i through the tick, so the gate takes tick_due_i,
+  // which covers every tick, in its place.
+  assign irq_status_enable = front_events_i.drop || last_word_i || tick_due_i ||
       write_due_q && decode_q.word == AddrIrqStatus;
 
   cbd_clock_gate u_irq_status_gate (
@@ -653,8 +655,8 @@ module cbd_regs #(
     end
 
     assign counter_write[c] = cnt_clear || increments[c] != '0;
-    assign counter_enable[c] = clear_due_q ||
-        (RecordCounters[c] ? last_word_i : increments[c] != '0);
+    assign counter_enable[c] = clear_due_q || (RecordCounters[c] ? last_word_i :
+        c == CntScanLate ? tick_due_i : increments[c] != '0);
 
     cbd_clock_gate u_gate (
         .clk_i    (clk_i),
