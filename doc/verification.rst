@@ -61,6 +61,8 @@ We compare every record with the transmitted symbols and the channel's truth. A 
    * - ``unexplained``
      - an error run that no mapping explains
 
+A record with status OK has a wrong payload when its burst falls in one of the classes ``wrong-position``, ``wrong-rotation``, ``timing-slip``, ``carrier-slip`` or ``unexplained``, or when more than 10% of its bits are wrong and a binomial count at the theoretical BER, taken at Eb/N0 less the mode's BER limit, would reach that many with a chance below 1e-6. Short payloads need the second rule because an error run inside one 32-symbol window can stay below a quarter of its bits. No such record is allowed.
+
 The report lists every failed burst with its seed name, the first symbol in error, the mapping (for example ``I=-TQ[n+1]``, the record's I of data symbol n is the inverted Q sent one symbol later) and the record's status, symbol count, timestamp error, rotation, alignment and slips.
 
 Tests
@@ -108,6 +110,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``curves`` (longer run)
      - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps over 400 bursts per point in the region of the target and 100 elsewhere, UW lock on 2,000 bursts per rate, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
      - loss at 1e-3, read where the curve falls through 1e-3 for the last time, within 1.0 dB (1.5 dB OQPSK) of theory, every point above theory plus that limit below 1e-3, at least 200 bursts per point from 1 dB below the theoretical 1e-3 point to 1 dB above the limit, no record with status OK and more than 10% of its bits wrong, UW lock of BPSK at 6 dB at the right place (timestamp within a quarter symbol, payload the right way round) in 99% of bursts, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop
+   * - ``curves-short`` (longer run)
+     - every mode and rate with payloads of 16, 64 and 256 data symbols (no pilot block), Eb/N0 4 dB to 10 dB in 1 dB steps, 400 bursts per point, every failed burst classified
+     - no record with status OK and a wrong payload
    * - ``curves-quick`` (known issue)
      - the same runs on 80 bursts per point from 6 dB to 8.5 dB (9 dB for OQPSK) in 0.5 dB steps, 1,000 acquisition bursts per rate
      - the targets of ``curves`` except the bursts per point

@@ -769,6 +769,27 @@ static void acquisition_bursts(int baud, double ebn0, int first, int count) {
   fflush(stdout);
 }
 
+/* SHORT PAYLOADS */
+
+/* Bursts without a pilot block, so nothing after the UW can turn a wrong lock into LOST */
+static void short_bursts(int mode, int baud, double ebn0, int payload, int first, int count) {
+  static burst_result result;
+  verdict v;
+  char run[16];
+  snprintf(run, sizeof run, "short%d", payload);
+  for (int n = first; n < first + count; n++) {
+    burst_spec spec = curve_spec(run, mode, baud, ebn0, payload, n);
+    run_burst(&spec, &result);
+    classify(&spec, &result, &v);
+    printf("short mode=%s rate=%d ebn0=%.2f payload=%d burst=%d bits=%.0f bit_errors=%ld detected=%d status=%d "
+           "locked=%d right=%d failed=%d corrupt=%d class=%s cause=%s\n",
+           MODE_NAME[mode], baud, ebn0, payload, n, result.bits, result.bit_errors_exact, result.detected,
+           result.status, result.locked, v.right_place, v.failed, v.corrupt, v.kind, v.cause);
+    print_failure(run, &spec, &v);
+  }
+  fflush(stdout);
+}
+
 /* TRACKING PHASE ERROR */
 
 static void phase_bursts(int mode, int baud, double ebn0, int first, int count) {
@@ -946,7 +967,8 @@ static void usage(void) {
   fprintf(stderr, "usage: cbd_curves decode | decode-oqpsk-timing | decode-oqpsk-half-symbol\n"
                   "       cbd_curves ber MODE RATE EBN0 FIRST COUNT\n"
                   "       cbd_curves acq RATE EBN0 FIRST COUNT\n"
-                  "       cbd_curves phase MODE RATE EBN0 FIRST COUNT\n");
+                  "       cbd_curves phase MODE RATE EBN0 FIRST COUNT\n"
+                  "       cbd_curves short MODE RATE EBN0 PAYLOAD FIRST COUNT\n");
   exit(2);
 }
 
@@ -1004,6 +1026,9 @@ int main(int argc, char **argv) {
   } else if (strcmp(argv[1], "acq") == 0 && argc == 6) {
     acquisition_bursts(baud_number(argv[2]), level(argv[3]), number(argv[4], 0, 1 << 24),
                        number(argv[5], 1, 1 << 20));
+  } else if (strcmp(argv[1], "short") == 0 && argc == 8) {
+    short_bursts(mode_number(argv[2]), baud_number(argv[3]), level(argv[4]), number(argv[5], 1, 256),
+                 number(argv[6], 0, 1 << 24), number(argv[7], 1, 1 << 20));
   } else if (strcmp(argv[1], "phase") == 0 && argc == 7) {
     phase_bursts(mode_number(argv[2]), baud_number(argv[3]), level(argv[4]), number(argv[5], 0, 1 << 24),
                  number(argv[6], 1, 1 << 20));

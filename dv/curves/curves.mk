@@ -10,7 +10,7 @@ CURVES_JOBS ?= 6
 CURVES_QUICK_JOBS ?= 3
 CURVES_MODEL := $(addprefix $(MODEL_DEMOD_OUT)/,cbd_model.o cbd_model_scan.o cbd_model_alloc.o cbd_model_demod.o)
 
-.PHONY: model-decode model-decode-oqpsk-timing model-decode-oqpsk-half-symbol curves-quick curves
+.PHONY: model-decode model-decode-oqpsk-timing model-decode-oqpsk-half-symbol curves-quick curves curves-short
 
 TESTS += model-decode model-decode-oqpsk-timing model-decode-oqpsk-half-symbol
 # Bursts fail whole above the BER crossing in every mode but QPSK, and OQPSK phase variance sits at the 1.5 limit
@@ -52,6 +52,13 @@ curves: $(CURVES_DRIVER)
 		--out $(CURVES_OUT)/curves.txt
 	$(CURVES_PYTHON) dv/curves/theory.py --make-target curves $(CURVES_OUT)/curves.txt \
 		| tee $(CURVES_OUT)/curves-report.txt
+
+# Payloads of 16, 64 and 256 data symbols, which have no pilot block to catch a wrong lock (about 11 CPU minutes)
+curves-short: $(CURVES_DRIVER)
+	$(CURVES_PYTHON) dv/curves/run_curves.py short --driver $(CURVES_DRIVER) --jobs $(CURVES_JOBS) \
+		--out $(CURVES_OUT)/curves-short.txt
+	$(CURVES_PYTHON) dv/curves/theory.py --make-target curves-short $(CURVES_OUT)/curves-short.txt \
+		| tee $(CURVES_OUT)/curves-short-report.txt
 
 # False sync on noise only through the whole model: scanner, allocator and demodulation
 FALSE_SYNC := $(CURVES_OUT)/cbd_false_sync

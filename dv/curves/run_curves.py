@@ -15,10 +15,13 @@ PLANS = {
              "acq": 2000, "phase": 20},
     "quick": {"step": 0.5, "low": 6.0, "high": {"bpsk": 8.5, "qpsk": 8.5, "oqpsk": 9.0}, "near": 80, "far": 80,
               "acq": 1000, "phase": 10},
+    "short": {"step": 1.0, "low": 4.0, "high": {"bpsk": 10.0, "qpsk": 10.0, "oqpsk": 10.0}, "short": 400},
 }
 ACQ_EBN0 = 6.0
 PHASE_EBN0 = 10.0
-CHUNK = {"ber": {4800: 100, 2400: 50}, "acq": 500, "phase": 20}
+SHORT_PAYLOADS = (16, 64, 256)
+PAYLOAD = {"ber": 2048, "acq": 16, "phase": 2048}
+CHUNK = {"ber": {4800: 100, 2400: 50}, "acq": 500, "phase": 20, "short": 200}
 
 
 def points(plan, mode):
@@ -28,30 +31,41 @@ def points(plan, mode):
 
 def make_plan(kind):
     plan = PLANS[kind]
-    near_low, near_high = theory.near_region()
     rows = []
+    if kind == "short":
+        for mode in theory.MODES:
+            for rate in RATES:
+                for payload in SHORT_PAYLOADS:
+                    for ebn0 in points(plan, mode):
+                        rows.append(("short", mode, rate, ebn0, plan["short"], payload))
+        return rows
+    near_low, near_high = theory.near_region()
     for mode in theory.MODES:
         for rate in RATES:
             for ebn0 in points(plan, mode):
                 near = near_low[mode] <= ebn0 <= near_high[mode]
-                rows.append(("ber", mode, rate, ebn0, plan["near"] if near else plan["far"]))
+                rows.append(("ber", mode, rate, ebn0, plan["near"] if near else plan["far"], PAYLOAD["ber"]))
     for rate in RATES:
-        rows.append(("acq", "bpsk", rate, ACQ_EBN0, plan["acq"]))
+        rows.append(("acq", "bpsk", rate, ACQ_EBN0, plan["acq"], PAYLOAD["acq"]))
     for mode in theory.MODES:
         for rate in RATES:
-            rows.append(("phase", mode, rate, PHASE_EBN0, plan["phase"]))
+            rows.append(("phase", mode, rate, PHASE_EBN0, plan["phase"], PAYLOAD["phase"]))
     return rows
 
 
 def jobs_of(rows):
     jobs = []
-    for run, mode, rate, ebn0, bursts in rows:
+    for run, mode, rate, ebn0, bursts, payload in rows:
         chunk = CHUNK[run][rate] if run == "ber" else CHUNK[run]
         for first in range(0, bursts, chunk):
             count = min(chunk, bursts - first)
-            args = [run, rate, f"{ebn0:.2f}", first, count] if run == "acq" else \
-                [run, mode, rate, f"{ebn0:.2f}", first, count]
-            weight = count * (2 if rate == 2400 else 1) * (0.3 if run == "acq" else 1)
+            if run == "acq":
+                args = [run, rate, f"{ebn0:.2f}", first, count]
+            elif run == "short":
+                args = [run, mode, rate, f"{ebn0:.2f}", payload, first, count]
+            else:
+                args = [run, mode, rate, f"{ebn0:.2f}", first, count]
+            weight = count * (2 if rate == 2400 else 1) * (0.3 if run in ("acq", "short") else 1)
             jobs.append(([str(a) for a in args], weight))
     return jobs
 
@@ -98,8 +112,9 @@ def main():
 
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(f"run kind={args.kind}\n")
-        for run, mode, rate, ebn0, bursts in rows:
-            handle.write(f"plan run={run} mode={mode} rate={rate} ebn0={ebn0:.2f} bursts={bursts}\n")
+        for run, mode, rate, ebn0, bursts, payload in rows:
+            handle.write(f"plan run={run} mode={mode} rate={rate} ebn0={ebn0:.2f} payload={payload} "
+                         f"bursts={bursts}\n")
         for lines in outputs:
             handle.write("".join(line + "\n" for line in lines))
         handle.write("run end\n")

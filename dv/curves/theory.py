@@ -12,6 +12,7 @@ NEAR_BELOW_DB = 1.0  # region that decides the BER targets, from this far below 
 NEAR_ABOVE_DB = 1.0  # to this far above theory plus the limit
 NEAR_BURSTS = 200
 CORRUPT_FRACTION = 0.1
+NOISE_CHANCE = 1e-6  # error counts less likely than this at theory plus the BER limit are not put down to noise
 ACQUISITION_TARGET = 0.99
 FREQ_TARGET = 2.0
 PHASE_TARGET = 1.5
@@ -25,13 +26,15 @@ CLASSES = ("not-detected", "missed-lock", "wrong-position", "wrong-rotation", "t
 WRONG_PAYLOAD = ("wrong-position", "wrong-rotation", "timing-slip", "carrier-slip", "unexplained")
 FIELDS = {
     "run": {"kind"},
-    "plan": {"run", "mode", "rate", "ebn0", "bursts"},
+    "plan": {"run", "mode", "rate", "ebn0", "payload", "bursts"},
     "ber": {"mode", "rate", "ebn0", "burst", "bits", "errors", "bit_errors", "locked", "right", "hard_valid",
             "hard_errors", "detected", "status", "slips", "failed", "corrupt", "class", "cause"},
     "acq": {"rate", "ebn0", "burst", "detected", "status", "locked", "right", "ts_error", "amplitude", "estimate",
             "error", "residual", "correction", "class", "cause"},
     "phase": {"mode", "rate", "ebn0", "burst", "locked", "status", "esn0_error", "samples", "sum", "sumsq", "bits",
               "bit_errors", "failed", "corrupt", "class", "cause"},
+    "short": {"mode", "rate", "ebn0", "payload", "burst", "bits", "bit_errors", "detected", "status", "locked", "right",
+              "failed", "corrupt", "class", "cause"},
     "fail": {"run", "mode", "rate", "ebn0", "id", "class", "cause", "onset", "evidence"},
 }
 
@@ -150,12 +153,13 @@ def check_plan(records):
     planned = {}
     for kind, f in records:
         if kind == "plan":
-            planned[(f["run"], f["mode"], f["rate"], f["ebn0"])] = f["bursts"]
+            planned[(f["run"], f["mode"], f["rate"], f["ebn0"], f["payload"])] = f["bursts"]
     seen = {}
     failed = 0
+    payload = {"ber": 2048, "acq": 16, "phase": 2048}
     for kind, f in records:
-        if kind in ("ber", "acq", "phase"):
-            key = (kind, f.get("mode", "bpsk"), f["rate"], f["ebn0"])
+        if kind in ("ber", "acq", "phase", "short"):
+            key = (kind, f.get("mode", "bpsk"), f["rate"], f["ebn0"], f.get("payload", payload.get(kind)))
             if key not in planned:
                 raise SystemExit(f"burst outside the plan: {kind} {f}")
             seen.setdefault(key, set()).add(f["burst"])
@@ -169,7 +173,7 @@ def check_plan(records):
     lines = sum(1 for kind, _ in records if kind == "fail")
     if lines != failed:
         raise SystemExit(f"{failed} bursts marked failed but {lines} failure lines")
-    if sum(len(v) for v in seen.values()) != sum(1 for kind, _ in records if kind in ("ber", "acq", "phase")):
+    if sum(len(v) for v in seen.values()) != sum(1 for kind, _ in records if kind in ("ber", "acq", "phase", "short")):
         raise SystemExit("a burst appears twice in the output")
 
 
@@ -268,8 +272,10 @@ def acquisition_section(records, report):
         report.check(name, f"{fraction:.4f} ({right} of {len(rows)}; {locked} locked at all, {within} within one "
                      f"symbol, {len(rows) - detected} not detected)", f">= {ACQUISITION_TARGET}",
                      fraction >= ACQUISITION_TARGET)
-        wrong_ok = sum(1 for r in rows if r["status"] == 0 and r["class"] in WRONG_PAYLOAD)
-        report.note(f"  failed: {class_counts(rows)}; records with status OK and a wrong payload {wrong_ok}")
+        wrong_ok = sum(1 for r in rows if r["status"] == 0 and r["detected"] and r["class"] in WRONG_PAYLOAD)
+        report.note(f"  failed: {class_counts(rows)}")
+        report.check(f"acquisition BPSK {rate} Bd, records with status OK and a wrong payload (class "
+                     f"{', '.join(WRONG_PAYLOAD)})", f"{wrong_ok} of {len(rows)} bursts", "0", wrong_ok == 0)
         amplitudes = [r["amplitude"] for r in rows]
         missed = [r["amplitude"] for r in rows if not r["right"]]
         mean = sum(amplitudes) / len(amplitudes)
@@ -337,6 +343,47 @@ def phase_section(records, report):
                             f"{len(locked)} bursts")
 
 
+def wrong_payload(record, mode):
+    """Status OK with a payload that a wrong lock or a slip explains, or with more bits wrong than noise explains."""
+    if record["status"] != 0 or not record["detected"]:
+        return False
+    if record["class"] in WRONG_PAYLOAD:
+        return True
+    if not record["corrupt"]:
+        return False
+    chance = stats.binom.sf(record["bit_errors"] - 1, record["bits"],
+                            ber_theory(record["ebn0"] - BER_LIMIT_DB[mode]))
+    return chance < NOISE_CHANCE
+
+
+def short_section(records, report):
+    report.note(f"counted: status OK with a wrong payload, that is class {', '.join(WRONG_PAYLOAD)}, or more than "
+                f"{CORRUPT_FRACTION:.0%} of bits wrong at a chance below {NOISE_CHANCE:g} at theory plus the BER limit")
+    for mode in MODES:
+        for rate in RATES:
+            for payload in sorted({f["payload"] for k, f in records if k == "short"}):
+                rows = [f for k, f in records if k == "short" and f["mode"] == mode and f["rate"] == rate and
+                        f["payload"] == payload]
+                name = f"short payload {mode.upper()} {rate} Bd {payload} symbols, status OK with a wrong payload"
+                if not rows:
+                    report.check(name, "no measurement", "present", False)
+                    continue
+                for ebn0 in sorted({f["ebn0"] for f in rows}):
+                    point = [f for f in rows if f["ebn0"] == ebn0]
+                    ok = sum(1 for f in point if f["status"] == 0 and f["detected"])
+                    wrong = sum(wrong_payload(f, mode) for f in point)
+                    corrupt = sum(f["corrupt"] for f in point)
+                    errors = sum(f["bit_errors"] for f in point if f["status"] == 0 and f["detected"])
+                    bits = sum(f["bits"] for f in point if f["status"] == 0 and f["detected"])
+                    report.note(f"  {mode.upper()} {rate} Bd {payload} symbols Eb/N0 {ebn0:.2f} dB: {len(point)} "
+                                f"bursts, {ok} OK, {wrong} OK with a wrong payload, {corrupt} OK with more than "
+                                f"{CORRUPT_FRACTION:.0%} of bits wrong, BER of OK records "
+                                f"{errors / bits if bits else float('nan'):.3e} (theory {ber_theory(ebn0):.3e}), "
+                                f"failed {class_counts(point)}")
+                wrong = sum(wrong_payload(f, mode) for f in rows)
+                report.check(name, f"{wrong} of {len(rows)} bursts", "0", wrong == 0)
+
+
 def failure_section(records, report):
     failures = sorted((f for k, f in records if k == "fail"),
                       key=lambda f: (f["run"], MODES.index(f["mode"]), -f["rate"], f["ebn0"], f["id"]))
@@ -355,16 +402,19 @@ def main():
 
     records = parse(args.results)
     runs = [f["kind"] for k, f in records if k == "run"]
-    if len(runs) != 2 or runs[0] not in ("quick", "full") or runs[1] != "end" or records[-1][0] != "run":
+    if len(runs) != 2 or runs[0] not in ("quick", "full", "short") or runs[1] != "end" or records[-1][0] != "run":
         raise SystemExit(f"{args.results}: incomplete run {runs}")
     quick = runs[0] == "quick"
     check_plan(records)
 
     report = Report(args.make_target)
-    ber_section(records, quick, report)
-    acquisition_section(records, report)
-    frequency_section(records, report)
-    phase_section(records, report)
+    if runs[0] == "short":
+        short_section(records, report)
+    else:
+        ber_section(records, quick, report)
+        acquisition_section(records, report)
+        frequency_section(records, report)
+        phase_section(records, report)
     failure_section(records, report)
     report.show()
     checks = sum(1 for row in report.rows if row[3])
