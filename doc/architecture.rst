@@ -464,18 +464,31 @@ Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no z
 UW search
 ~~~~~~~~~
 
-For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). The UW is found when both tests hold:
+For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). For BPSK and QPSK the preamble tail correlation is ``P = sum over j = 0..15 of v(j) * proj(rot(best, s(j - 16)))`` over the 16 soft pairs just before the window, with ``v(j) = +1`` for odd j and -1 for even j. A beat gives a candidate when these tests hold:
 
 - ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK;
-- ``16 * c(best) >= 10 * M``.
+- ``16 * c(best) >= 10 * M``;
+- ``8 * P >= c(best)``, for BPSK and QPSK only.
 
-The rotation R = best is fixed. Frame sync sends the lock pulse to the back before it retires the job that found the UW.
+A candidate is held for one beat. If the next beat gives a candidate with a larger c, that one is held instead. Otherwise the held candidate is taken as the UW on that next beat, which then counts as the first data symbol. The UW is therefore found one beat after the beat that completed it. Its rotation R and alignment are fixed, and the timestamp and the Es/N0 estimate are taken from the held beat and its window. Frame sync sends the lock pulse to the back before it retires the job in which the UW is taken.
 
 The first test alone scales with the gain G, which comes from only 8 symbols. When G came out high, a sidelobe of the UW against the alternating preamble or the carrier reached T one or more symbols before the UW did, and the burst ended as LOST at its first pilot block (7 of 2,000 BPSK bursts at 4,800 baud in ``curves``). The second test compares c with the magnitude of the same 32 values, so it does not depend on G. A clean UW gives ``16 c / M`` of about 18 for BPSK and 20 for QPSK, and the sidelobe next to it about 6. The factor 16 / 10 is fixed and needs no register, and the products are shifts and adds.
 
-OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock, ends the burst as NO_UW with no symbols.
+Without a pilot block (a payload of 256 data symbols or fewer) nothing after the UW can end a wrong lock as LOST, so the first two tests alone let some bursts end as OK with a wrong payload. The third test checks the alternating preamble that must precede the UW, in the same rotation:
 
-At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW. For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
+- a lock one symbol off sees the alternating tail inverted, so P is negative;
+- a lock on a sidelobe inside the carrier (54 to 56 symbols early at rotation 2 in BPSK) sees no alternation, so P is near zero;
+- a lock with the timing half a symbol off samples the alternating rail at its zero crossings, so P is near zero.
+
+A right lock gives ``8 P / c`` of about 4. The threshold sits at a quarter of that because the timing loop can still be pulling in during the tail, and a threshold at half gave NO_UW on right locks at 6 dB to 8 dB (``curves-short`` on a trial model). The test needs the 16 beats before the window, so frame sync keeps 48 beats per context. Beats before the first beat of a context are taken as zero.
+
+OQPSK has no tail test. Its preamble Q is constant, so only the I rail alternates, and with the timing a quarter symbol off that rail turned away more right locks than wrong ones (the OQPSK bursts of ``curves-short`` at 4,800 baud, on a trial model).
+
+The one-beat hold is for OQPSK with the timing half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. A held candidate costs its c, alignment, rotation and the tau of its beat per context.
+
+OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols. A beat at or above the limit that follows a held candidate is still searched, so the candidate is taken or replaced there.
+
+At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW (the held beat). For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 
 Es/N0
 ~~~~~
