@@ -939,10 +939,11 @@ static int run_decode(void) {
   pilot_turn.step_deg = 180.0;
   decode_case(&pilot_turn, 1, 256, 1, 256, 700);
 
-  /* UW taken one beat early, so the first pilot block is found at offset +1; data are one beat late */
+  /* A UW of the settings that starts with the last preamble symbol matches one beat early, where the preamble
+     tail is inverted, so it is never taken */
   burst_spec early = decode_spec("decode-uw-one-beat-early-bpsk-4800", MODE_BPSK, 4800);
   early.uw_early = 1;
-  decode_case(&early, 1, 256, 0, 0, 700);
+  decode_case(&early, 2, 0, 0, 0, 700);
 
   /* Symbol clock off by the tolerance of the loops. Once the timing integrator has taken up the drift, the
      timing error late in the burst no longer depends on the sign of the offset. */

@@ -17,6 +17,8 @@
 #define PILOT_LENGTH 16
 #define PILOT_SPACING 256
 #define UW_RATIO 10 /* sixteenths of the window magnitude */
+#define PREAMBLE_TAIL 16
+#define TAIL_RATIO 8
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
@@ -106,6 +108,12 @@ struct cbd_demod {
   int beat_di[BEAT_RING]; /* derotated I and Q of each symbol beat */
   int beat_dq[BEAT_RING];
   int locked;
+  int held; /* UW candidate waiting for the next beat */
+  int held_c;
+  int held_alignment;
+  int held_rotation;
+  uint32_t held_tau;
+  long long held_index;
   int alignment;
   int rotation;
   int lock_rotation;
@@ -367,12 +375,12 @@ static void beat_pair(const cbd_demod *d, int alignment, long long m, int *si, i
   }
 }
 
-static void estimate_esn0(cbd_demod *d) {
+static void estimate_esn0(cbd_demod *d, long long first) {
   int64_t sum = 0;
   int64_t energy = 0;
   for (int i = 0; i < UW_LENGTH; i++) {
     int si, sq, ui, uq, di, dq;
-    beat_pair(d, d->alignment, d->seen - UW_LENGTH + i, &si, &sq, &ui, &uq);
+    beat_pair(d, d->alignment, first + i, &si, &sq, &ui, &uq);
     rotate(d->rotation, ui, uq, &di, &dq);
     int64_t u = uw_sign(d, i);
     sum += d->mode == MODE_BPSK ? u * di : asr(u * (di + dq) * 181, 8);
@@ -385,7 +393,7 @@ static void estimate_esn0(cbd_demod *d) {
   d->esn0 = d->cfg.enable_esn0 ? (int)sat(db, 16) : 0;
 }
 
-static void uw_lock(cbd_demod *d, uint32_t tau, long long index, int correlation) {
+static void uw_lock(cbd_demod *d, uint32_t tau, long long index, int correlation, long long first) {
   uint32_t symbols = d->mode != MODE_OQPSK ? 124u : d->alignment ? 130u : 128u;
   int64_t delta = (int64_t)((tau - (symbols << 16)) >> d->plan->sample_shift) - d->plan->mf_delay_q8;
 
@@ -394,7 +402,7 @@ static void uw_lock(cbd_demod *d, uint32_t tau, long long index, int correlation
   d->lock_pending = 1;
   d->timestamp = d->start + asr(delta, 8);
   d->fraction = (int)(delta & 0xFF);
-  estimate_esn0(d);
+  estimate_esn0(d, first);
 
   obs_record *record = obs_add(d, CBD_OBS_LOCK);
   record->field[CBD_OBS_INDEX] = index;
@@ -419,14 +427,28 @@ static int pattern_corr(const cbd_demod *d, int alignment, long long first, int 
   return c;
 }
 
-static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
+/* Alternating preamble symbols just before the UW window, in the rotation of the UW */
+static int preamble_corr(const cbd_demod *d, int r) {
+  long long first = d->seen - UW_LENGTH - PREAMBLE_TAIL;
+  int c = 0;
+  for (int j = 0; j < PREAMBLE_TAIL; j++) {
+    int si = 0, sq = 0, di, dq, ri, rq;
+    if (first + j >= 0) beat_pair(d, 0, first + j, &si, &sq, &di, &dq);
+    rotate(r, si, sq, &ri, &rq);
+    c += (j & 1) ? projection(d, ri, rq) : -projection(d, ri, rq);
+  }
+  return c;
+}
+
+/* Returns 1 when the UW is taken on this beat, which is then the first data beat */
+static int uw_search(cbd_demod *d, long long index, uint32_t tau) {
   int alignments = d->mode == MODE_OQPSK ? 2 : 1;
   int best_alignment = 0;
   int best = 0;
   int best_c = 0;
   int magnitude = 0;
 
-  if (d->seen < UW_LENGTH) return;
+  if (d->seen < UW_LENGTH) return 0;
 
   /* ties go to the lower alignment, then the lower rotation */
   for (int alignment = 0; alignment < alignments; alignment++) {
@@ -446,11 +468,28 @@ static void uw_search(cbd_demod *d, long long index, uint32_t tau) {
 
   /* The ratio test makes the lock independent of the gain G, so a preamble sidelobe cannot pass it with an
      amplitude estimate that came out high. */
-  if (best_c >= scaled(d, d->cfg.uw_thr) && 16 * best_c >= UW_RATIO * magnitude) {
-    d->alignment = best_alignment;
-    d->rotation = best;
-    uw_lock(d, tau, index, best_c);
+  /* OQPSK has no tail test. Its preamble Q is constant, and with the timing a quarter symbol off the I rail
+     alone turned away more right locks than wrong ones. */
+  int tail_passed = d->mode == MODE_OQPSK || TAIL_RATIO * preamble_corr(d, best) >= best_c;
+  int found = best_c >= scaled(d, d->cfg.uw_thr) && 16 * best_c >= UW_RATIO * magnitude && tail_passed;
+
+  /* A candidate is taken only when the next beat does not beat it. In OQPSK with the timing half a symbol off,
+     alignment 0 reaches the thresholds one beat before alignment 1 reaches the full UW. */
+  if (d->held && !(found && best_c > d->held_c)) {
+    d->alignment = d->held_alignment;
+    d->rotation = d->held_rotation;
+    uw_lock(d, d->held_tau, d->held_index, d->held_c, d->seen - 1 - UW_LENGTH);
+    return 1;
   }
+  if (found) {
+    d->held = 1;
+    d->held_c = best_c;
+    d->held_alignment = best_alignment;
+    d->held_rotation = best;
+    d->held_tau = tau;
+    d->held_index = index;
+  }
+  return 0;
 }
 
 static unsigned char record_byte(const cbd_demod *d, long long m) {
@@ -527,7 +566,7 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
   int slot = (int)(d->seen % BEAT_RING);
 
   if (d->finished) return;
-  if (!d->locked && index >= d->cfg.uw_limit) {
+  if (!d->locked && !d->held && index >= d->cfg.uw_limit) {
     finish(d, STATUS_NO_UW);
     return;
   }
@@ -537,10 +576,7 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
   d->beat_di[slot] = di;
   d->beat_dq[slot] = dq;
   d->seen++;
-  if (!d->locked) {
-    uw_search(d, index, tau);
-    return;
-  }
+  if (!d->locked && !uw_search(d, index, tau)) return;
   data_beat(d, d->seen - 1);
 }
 
