@@ -484,6 +484,10 @@ A right lock gives ``8 P / c`` of about 4. The threshold sits at a quarter of th
 
 OQPSK has no tail test. Its preamble Q is constant, so only the I rail alternates, and with the timing a quarter symbol off that rail turned away more right locks than wrong ones (the OQPSK bursts of ``curves-short`` at 4,800 baud, on a trial model).
 
+In ``curves-short`` (16,800 bursts per mode) the records with status OK and a wrong payload went from 3 to 0 in BPSK and from 165 to 102 in OQPSK, and QPSK stayed at 4. The OQPSK locks with a wrong pairing or rotation went from 60 to 16. Most of what is left are error runs that start after a right lock, which no test at the UW can see (71 in OQPSK, mostly in alignment 1, and 2 carrier slips in QPSK at 4 dB).
+
+The tail test still turns away a right lock now and then. In ``curves`` UW lock of BPSK at 6 dB stayed at 2,000 of 2,000 at both rates, but two BPSK bursts at 2,400 baud (6.75 dB and 7.25 dB) ended as NO_UW with ``8 P / c`` of 0.65 and 0.96, which moved the BPSK loss at 1e-3 at that rate from 0.14 dB to 0.58 dB.
+
 The one-beat hold is for OQPSK with the timing half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. A held candidate costs its c, alignment, rotation and the tau of its beat per context.
 
 OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols. A beat at or above the limit that follows a held candidate is still searched, so the candidate is taken or replaced there.
