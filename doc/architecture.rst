@@ -470,7 +470,11 @@ For every symbol of index below the search limit, once 32 symbols have been seen
 - ``16 * c(best) >= 10 * M``;
 - ``8 * P >= c(best)``, for BPSK and QPSK only.
 
-A candidate is held for one beat. If the next beat gives a candidate with a larger c, that one is held instead. Otherwise the held candidate is taken as the UW on that next beat, which then counts as the first data symbol. The UW is therefore found one beat after the beat that completed it. Its rotation R and alignment are fixed, and the timestamp and the Es/N0 estimate are taken from the held beat and its window. Frame sync sends the lock pulse to the back before it retires the job in which the UW is taken.
+A candidate is held until the next symbol beat of the same context. Job-end beats, tokens and the beats of other contexts neither take nor replace it. If that symbol beat gives a candidate with a larger c, that one is held instead. Otherwise the held candidate is taken as the UW on that beat, which then counts as the first data symbol. The UW is therefore found one symbol beat after the beat that completed it, and this can be in the next job of the context. Its rotation R and alignment are fixed, and the timestamp and the Es/N0 estimate are taken from the held beat and its window. Frame sync sends the lock pulse to the back before it retires the job in which the UW is taken.
+
+A held candidate is taken only on a symbol beat. If the next job of the context is void, or an abort comes first, the burst ends as OVERRUN without UW lock, with no symbols, a zero timestamp and a zero Es/N0 field.
+
+The widths are fixed by the ranges. c is 11 bits signed. A held c has passed ``c >= T`` with T never negative, so it is kept as 10 bits unsigned (at most 512). P lies within -240 to 240, so ``8 P`` takes 12 bits signed. ``16 c`` reaches at most 8,192 and ``10 M`` at most 4,480 (M at most 448), both within 15 bits signed.
 
 The first test alone scales with the gain G, which comes from only 8 symbols. When G came out high, a sidelobe of the UW against the alternating preamble or the carrier reached T one or more symbols before the UW did, and the burst ended as LOST at its first pilot block (7 of 2,000 BPSK bursts at 4,800 baud in ``curves``). The second test compares c with the magnitude of the same 32 values, so it does not depend on G. A clean UW gives ``16 c / M`` of about 18 for BPSK and 20 for QPSK, and the sidelobe next to it about 6. The factor 16 / 10 is fixed and needs no register, and the products are shifts and adds.
 
@@ -488,9 +492,9 @@ In ``curves-short`` (16,800 bursts per mode) the records with status OK and a wr
 
 The tail test still turns away a right lock now and then. In ``curves`` UW lock of BPSK at 6 dB stayed at 2,000 of 2,000 at both rates, but two BPSK bursts at 2,400 baud (6.75 dB and 7.25 dB) ended as NO_UW with ``8 P / c`` of 0.65 and 0.96, which moved the BPSK loss at 1e-3 at that rate from 0.14 dB to 0.58 dB.
 
-The one-beat hold is for OQPSK with the timing half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. A held candidate costs its c, alignment, rotation and the tau of its beat per context.
+The one-beat hold is for OQPSK with the timing half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. This also holds across a job boundary, for example with the partial alignment-0 candidate on the last symbol of one job and the full UW in alignment 1 on the first symbol of the next.
 
-OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols. A beat at or above the limit that follows a held candidate is still searched, so the candidate is taken or replaced there.
+OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols. A symbol at or above the limit that follows a held candidate is still searched. It can replace a candidate that was held below the limit, but a candidate held at or above the limit is taken on the next symbol beat whatever that beat gives. A burst is therefore locked by symbol limit + 1 at the latest.
 
 At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW (the held beat). For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 
@@ -498,6 +502,10 @@ Es/N0
 ~~~~~
 
 With the derotated values d of the 32 UW symbols rotated by R, ``p(i) = u(i) * di`` for BPSK and ``(u(i) * (di + dq) * 181) >>> 8`` otherwise, ``Sa = sum p(i)`` and ``E = sum (di^2 + dq^2)``. With ``Num = Sa^2`` and ``Den = 32 E - Sa^2`` (1 if not positive), ``L(x) = 256 e + LOG2_FRAC[m]``, where e is the position of the leading one of x and m the 8 bits below it (zero-filled), and ``L(0) = 0``. The field is ``sat(rnd((L(Num) - L(Den)) * 771, 12), 16)`` in 1/16 dB. It is zero when ``enable_esn0`` is off.
+
+The d values of the held window are used, not those of the last 32 beats. The estimator keeps 32 d pairs per context in a ring, and frame sync writes a beat to it once the beat's search has decided, except for the beat that takes the UW. The ring then still holds the held window when the estimator reads it. Alignment 1 also needs the Q of the beat before the window, which the held beat's write replaced in the ring. Frame sync keeps that value with the held candidate (16 bits per context). A ring two beats deeper (34 beats, 2,048 more bits in all) would no longer fit a 1024-deep macro, and forming Sa and E at every candidate would keep 59 bits per context but run a whole estimate of about 76 cycles on every candidate beat, which the cycle budget does not allow.
+
+The finish waits for the estimate. With a payload of 1 the beat that takes the UW is also the last data symbol, and the record is queued only after the Es/N0 field has been written into the context state.
 
 Payload and pilots
 ~~~~~~~~~~~~~~~~~~
@@ -750,6 +758,8 @@ speed with all 32 backlogged                       2.42x        2.48x
 
 Clock gating adds no cycle, because every domain opens in the cycle its work arrives (see "Wake-up"). A domain that closes between two jobs of a context reopens when the next token is offered, and the stage counts above hold unchanged. If a domain enable does not meet timing and is registered instead, the domain's readies wait for the registered enable, and a token waits one cycle at that stage. With all four stages registered a job takes four more cycles, which gives 692 cycles at 4,800 baud, 346 cycles per input sample and 2.41 times real time with 32 contexts. Pulses must keep same-cycle enables in every case, because they are never held off.
 
+Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 11 state words of a context adds 12 and 11 cycles per job. The worst job, 8 searched beats at 2,400 baud with the UW taken, needs about 150 cycles, against the 631 cycles of a job with loop steps only (about 78 cycles per beat).
+
 The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
 The start estimate is ``128 (first - 3) - guard`` and allocation comes no earlier than the tick of frame f (sample ``128 f + 255``), so the backlog at allocation is at least ``128 (f - first) + 640 + guard`` samples. A carrier seen in every frame is confirmed at ``f - first = C - 1``. With the default guard of 256 this gives:
@@ -779,4 +789,7 @@ scanner FFT work            256 x 32      1P 256x32
 scanner history             1024 x 32     1P 1024x32
 scanner sum, floor and hot  256 x 74      1P 256x64 pairs
 context state               per unit      256 and 512-deep macros
+frame-sync state            32 x 11 x 64  1P 512x64
 ==========================  ============  ======================
+
+Per context the frame-sync state holds the 48-beat soft window (384 bits, 12,288 bits for 32 contexts), the held UW candidate (63 bits: valid, taken-next, c, alignment, rotation, the tau of its beat and the Q before its window) and the burst settings and results (256 bits). These fill 11 words, and a context takes 16 addresses, so the macro is 512 deep with 5 words of each context unused.
