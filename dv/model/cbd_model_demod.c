@@ -108,7 +108,8 @@ struct cbd_demod {
   int beat_di[BEAT_RING]; /* derotated I and Q of each symbol beat */
   int beat_dq[BEAT_RING];
   int locked;
-  int held; /* UW candidate waiting for the next beat */
+  int held; /* UW candidate waiting for the next symbol beat */
+  int held_final; /* held at or above the search limit, so the next symbol beat takes it */
   int held_c;
   int held_alignment;
   int held_rotation;
@@ -473,9 +474,10 @@ static int uw_search(cbd_demod *d, long long index, uint32_t tau) {
   int tail_passed = d->mode == MODE_OQPSK || TAIL_RATIO * preamble_corr(d, best) >= best_c;
   int found = best_c >= scaled(d, d->cfg.uw_thr) && 16 * best_c >= UW_RATIO * magnitude && tail_passed;
 
-  /* A candidate is taken only when the next beat does not beat it. In OQPSK with the timing half a symbol off,
-     alignment 0 reaches the thresholds one beat before alignment 1 reaches the full UW. */
-  if (d->held && !(found && best_c > d->held_c)) {
+  /* A candidate is taken only when the next symbol beat does not beat it. In OQPSK with the timing half a symbol
+     off, alignment 0 reaches the thresholds one beat before alignment 1 reaches the full UW. At or above the limit
+     a candidate is replaced once at most, so the search always ends. */
+  if (d->held && (d->held_final || !(found && best_c > d->held_c))) {
     d->alignment = d->held_alignment;
     d->rotation = d->held_rotation;
     uw_lock(d, d->held_tau, d->held_index, d->held_c, d->seen - 1 - UW_LENGTH);
@@ -483,6 +485,7 @@ static int uw_search(cbd_demod *d, long long index, uint32_t tau) {
   }
   if (found) {
     d->held = 1;
+    d->held_final = index >= d->cfg.uw_limit;
     d->held_c = best_c;
     d->held_alignment = best_alignment;
     d->held_rotation = best;
