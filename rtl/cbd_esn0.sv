@@ -14,23 +14,25 @@ module cbd_esn0 #(
     // verilator lint_on SYNCASYNCNET
 
     // DEROTATED VALUES BEFORE LOCK
-    input logic            write_i,
+    input logic write_i,
     input logic [CtxW-1:0] write_ctx_i,
     input logic [PosW-1:0] write_pos_i,
-    input logic            write_full_i,  // the position holds a value of this burst
-    input iq_t             write_value_i,
+    input logic write_full_i,  // the position holds a value of this burst
+    input iq_t write_value_i,
+    output logic signed [cbd_pkg::MfW-1:0] replaced_q_o,  // Q the write replaced, the cycle after it
 
     // ESTIMATE AT UW LOCK
-    input  logic                    start_i,
-    input  logic        [ CtxW-1:0] start_ctx_i,
-    input  logic        [ PosW-1:0] oldest_pos_i,  // ring position of the first UW symbol
-    input  logic        [      1:0] rotation_i,
-    input  logic                    skewed_i,      // OQPSK alignment 1
-    input  logic                    qpsk_i,
-    input  logic        [UwLen-1:0] uw_i,
-    output logic                    busy_o,
-    output logic                    done_o,
-    output logic signed [EsnoW-1:0] esn0_o
+    input  logic                           start_i,
+    input  logic        [        CtxW-1:0] start_ctx_i,
+    input  logic        [        PosW-1:0] oldest_pos_i,  // ring position of the first UW symbol
+    input  logic signed [cbd_pkg::MfW-1:0] before_q_i,    // Q of the beat before it
+    input  logic        [             1:0] rotation_i,
+    input  logic                           skewed_i,      // OQPSK alignment 1
+    input  logic                           qpsk_i,
+    input  logic        [       UwLen-1:0] uw_i,
+    output logic                           busy_o,
+    output logic                           done_o,
+    output logic signed [       EsnoW-1:0] esn0_o
 );
 
   localparam int unsigned MfW = cbd_pkg::MfW;
@@ -95,6 +97,7 @@ module cbd_esn0 #(
   logic                      start_skewed_q;
   logic                      start_qpsk_q;
   logic        [  UwLen-1:0] start_uw_q;
+  logic signed [    MfW-1:0] start_before_q_q;
 
   logic                      step_odd;
   logic        [   PosW-1:0] entry;  // entry read on this step
@@ -117,7 +120,8 @@ module cbd_esn0 #(
   // RING RAM
 
   // A write first reads the entry it replaces and stores one cycle later. The replaced Q value is
-  // the Q before the oldest entry, which alignment 1 pairs with the oldest I.
+  // the Q before the oldest entry, which alignment 1 pairs with the oldest I. Frame sync keeps it
+  // with its UW candidate, because later writes of other contexts come before the estimate.
   logic                    write_pending_q;
   logic        [AddrW-1:0] write_addr_q;
   iq_t                     write_value_q;
@@ -309,13 +313,9 @@ module cbd_esn0 #(
       add_i_q     <= form_i_q;
       add_q_q     <= form_q_q;
 
-      // The first symbol of a burst has no Q before it, which counts as zero
-      if (write_pending_q) begin
-        prev_q_q <= write_full_q ? ring_rdata.q : '0;
-      end
-
       if (start_q && !busy_q) begin
         busy_q     <= 1'b1;
+        prev_q_q   <= start_before_q_q;
         step_q     <= '0;
         ctx_q      <= start_ctx_q;
         oldest_q   <= start_oldest_q;
@@ -378,6 +378,7 @@ module cbd_esn0 #(
       start_skewed_q   <= 1'b0;
       start_qpsk_q     <= 1'b0;
       start_uw_q       <= '0;
+      start_before_q_q <= '0;
     end else begin
       start_q          <= start_i;
       start_ctx_q      <= start_ctx_i;
@@ -386,8 +387,12 @@ module cbd_esn0 #(
       start_skewed_q   <= skewed_i;
       start_qpsk_q     <= qpsk_i;
       start_uw_q       <= uw_i;
+      start_before_q_q <= before_q_i;
     end
   end
+
+  // The first symbol of a burst has no Q before it, which counts as zero
+  assign replaced_q_o = write_full_q ? ring_rdata.q : '0;
 
   assign busy_o = busy_q || start_q;
   assign done_o = done_q;

@@ -53,6 +53,8 @@ module cbd_frame_sync #(
   localparam int unsigned SymbolW = cbd_pkg::SymbolW;
   localparam int unsigned TsW = CountW + 8;  // timestamp in 1/256 sample
   localparam int unsigned UwLen = 32;
+  localparam int unsigned TailLen = 16;  // preamble tail before the UW window
+  localparam int unsigned WindowLen = UwLen + TailLen;
   localparam int unsigned PilotLen = 16;
   localparam int unsigned PosW = $clog2(UwLen);
   localparam int unsigned PilotPosW = $clog2(PilotLen);
@@ -63,9 +65,11 @@ module cbd_frame_sync #(
   localparam int unsigned LevelW = MfW - SoftShift;  // d >>> 10 before the clamp
   localparam int unsigned AlignBit = 2;  // of the search field after lock
   localparam int unsigned WordW = 64;
-  localparam int unsigned Words = 8;
+  localparam int unsigned Words = 11;
   localparam int unsigned WordIdxW = $clog2(Words);
-  localparam int unsigned StateDepth = (2 ** CtxW) * Words;  // every context index
+  localparam int unsigned CorrW = 11;
+  localparam int unsigned HeldCorrW = 10;  // a held c passed c >= T, so it lies in 0 to 512
+  localparam int unsigned StateDepth = (2 ** CtxW) * (2 ** WordIdxW);  // every context index
   localparam int unsigned StateAddrW = $clog2(StateDepth);
 
   // Timestamp constants: UW start offsets in MF samples (Q16.16) and filter delays in 1/256 sample
@@ -79,37 +83,48 @@ module cbd_frame_sync #(
 
   // TYPES
 
-  // Per-context state, eight RAM words. Word w is bits 64 w + 63 to 64 w.
+  typedef logic [PairW-1:0] pair_t;
+
+  // Per-context state, eleven RAM words. Word w is bits 64 w + 63 to 64 w.
   typedef struct packed {
-    // Word 7
-    logic [7:0]                  loss_thr;
-    logic [11:0]                 uw_limit;
-    logic [PayloadW-1:0]         payload_len;
-    cbd_pkg::mode_e              mode;
-    cbd_pkg::rate_e              rate;
-    logic [1:0]                  segment;
-    logic                        locked;
-    logic                        finished;
-    logic [1:0]                  rotation;
+    // Word 10
+    logic [7:0]              loss_thr;
+    logic [11:0]             uw_limit;
+    logic [PayloadW-1:0]     payload_len;
+    cbd_pkg::mode_e          mode;
+    cbd_pkg::rate_e          rate;
+    logic [1:0]              segment;
+    logic                    locked;
+    logic                    finished;
+    logic [1:0]              rotation;
     // Until lock {window full, ring position}, from lock on {alignment, rotation at lock}
-    logic [PosW:0]               search;
-    logic [PayloadW-1:0]         data_count;
-    logic                        in_pilot;
-    logic [PilotPosW-1:0]        pilot_pos;
-    // Word 6
-    logic [UwLen-1:0]            uw;
-    logic [PilotLen-1:0]         pilot;
-    logic [7:0]                  uw_thr;
-    logic [7:0]                  pilot_thr;
-    // Words 5 and 4
-    logic [PhaseW-1:0]           freq;
-    logic signed [EsnoW-1:0]     esn0;
-    logic                        slip;         // ended at a pilot block at another rotation
-    logic                        pilot_due;    // block complete, checked on the next symbol
-    logic [5:0]                  spare;
-    logic [TsW-1:0]              timestamp;    // 256 S0 until lock
-    // Words 3 to 0
-    logic [UwLen-1:0][PairW-1:0] window;       // soft pairs {Q, I}, newest in entry 0
+    logic [PosW:0]           search;
+    logic [PayloadW-1:0]     data_count;
+    logic                    in_pilot;
+    logic [PilotPosW-1:0]    pilot_pos;
+    // Word 9
+    logic [UwLen-1:0]        uw;
+    logic [PilotLen-1:0]     pilot;
+    logic [7:0]              uw_thr;
+    logic [7:0]              pilot_thr;
+    // Words 8 and 7
+    logic [PhaseW-1:0]       freq;
+    logic signed [EsnoW-1:0] esn0;
+    logic                    slip;           // ended at a pilot block at another rotation
+    logic                    pilot_due;      // block complete, checked on the next symbol
+    logic [5:0]              spare;
+    logic [TsW-1:0]          timestamp;      // 256 S0 until lock
+    // Word 6, the UW candidate waiting for the next symbol beat
+    logic                    held;
+    logic                    held_final;     // held at or above the limit, taken next
+    logic [HeldCorrW-1:0]    held_corr;
+    logic                    held_skewed;
+    logic [1:0]              held_rotation;
+    logic [31:0]             held_tau;
+    logic [MfW-1:0]          held_before_q;  // d Q of the beat before its window
+    logic                    held_spare;
+    // Words 5 to 0
+    pair_t [WindowLen-1:0]   window;         // soft pairs {Q, I}, newest in entry 0
   } ctx_state_t;
 
   typedef enum logic [3:0] {
@@ -125,7 +140,8 @@ module cbd_frame_sync #(
     StFinish    = 4'd9,
     StStore     = 4'd10,
     StRotate    = 4'd11,
-    StRank      = 4'd12
+    StRank      = 4'd12,
+    StTake      = 4'd13
   } state_e;
 
   // ARITHMETIC
@@ -204,7 +220,7 @@ module cbd_frame_sync #(
   logic [     WordW-1:0] ram_wdata;
   logic [     WordW-1:0] ram_rdata;
 
-  assign ram_en    = (state_q == StLoad && !step_q[WordIdxW]) || state_q == StStore;
+  assign ram_en    = (state_q == StLoad && step_q < (WordIdxW + 1)'(Words)) || state_q == StStore;
   assign ram_we    = (state_q == StStore);
   assign ram_addr  = {ctx_q, step_q[WordIdxW-1:0]};
   assign ram_wdata = st_q[step_q[WordIdxW-1:0]*WordW+:WordW];
@@ -248,12 +264,12 @@ module cbd_frame_sync #(
 
   // CORRELATOR
 
-  logic [SoftW-1:0] dropped_q;  // Q of the beat that left the window
-  logic             uw_found;
-  logic [      1:0] best;
-  logic             best_skewed;
-  logic             pilot_fail;
-  logic             pilot_slip;
+  logic                    uw_found;
+  logic signed [CorrW-1:0] uw_corr;
+  logic        [      1:0] best;
+  logic                    best_skewed;
+  logic                    pilot_fail;
+  logic                    pilot_slip;
 
   cbd_sync_correlator u_correlator (
       .clk_i        (clk_i),
@@ -262,7 +278,6 @@ module cbd_frame_sync #(
       .rotate_i     (state_q == StRotate),
       .rank_i       (state_q == StRank),
       .window_i     (st_q.window),
-      .dropped_q_i  (dropped_q),
       .uw_i         (st_q.uw),
       .pilot_i      (st_q.pilot),
       .locked_i     (st_q.locked),
@@ -274,6 +289,7 @@ module cbd_frame_sync #(
       .pilot_thr_i  (st_q.pilot_thr),
       .loss_thr_i   (st_q.loss_thr),
       .uw_found_o   (uw_found),
+      .uw_corr_o    (uw_corr),
       .uw_rotation_o(best),
       .uw_skewed_o  (best_skewed),
       .pilot_fail_o (pilot_fail),
@@ -282,64 +298,75 @@ module cbd_frame_sync #(
 
   // TIMESTAMP AT LOCK
 
-  // Each alignment's timestamp is built in place over the steps. The correlate step loads the
-  // offset from 256 S0, the rotate step adds the low half with its carry kept in the top bit, and
-  // the rank step adds the high half, so the lock cycle only selects.
-  logic        [          31:0] tau_uw    [2];
-  logic        [ TsOffsetW-1:0] tau_scaled[2];  // in 1/256 sample
+  // The timestamp of the held candidate is built in place over the steps. The correlate step loads
+  // the offset from 256 S0, the rotate step adds the low half with its carry kept in the top bit,
+  // and the rank step adds the high half, so the take only selects.
+  logic        [          31:0] tau_uw;
+  logic        [ TsOffsetW-1:0] tau_scaled;  // in 1/256 sample
   logic        [ TsOffsetW-1:0] delay;
-  logic signed [ TsOffsetW-1:0] ts_offset [2];
-  logic        [      TsLowW:0] ts_low    [2];  // with its carry
-  logic        [TsW-TsLowW-1:0] ts_high   [2];
-  logic        [         TsW:0] ts_q      [2];
+  logic signed [ TsOffsetW-1:0] ts_offset;
+  logic        [      TsLowW:0] ts_low;  // with its carry
+  logic        [TsW-TsLowW-1:0] ts_high;
+  logic        [         TsW:0] ts_q;
   logic        [       TsW-1:0] timestamp;
 
-  assign tau_uw[0] = beat_q.tau - (oqpsk ? UwSpanOqpsk : UwSpan);
-  assign tau_uw[1] = beat_q.tau - UwSpanSkewed;
+  assign tau_uw = st_q.held_tau - (!oqpsk ? UwSpan : st_q.held_skewed ? UwSpanSkewed : UwSpanOqpsk);
   assign delay = (st_q.rate == cbd_pkg::Rate4800) ? Delay4800 : Delay2400;
-
-  always_comb begin
-    for (int unsigned k = 0; k < 2; k++) begin
-      tau_scaled[k] = (st_q.rate == cbd_pkg::Rate4800) ? TsOffsetW'(tau_uw[k] >> 6) :
-          TsOffsetW'(tau_uw[k] >> 5);
-      ts_offset[k] = tau_scaled[k] - delay;
-      ts_low[k] = {1'b0, st_q.timestamp[TsLowW-1:0]} + {1'b0, ts_q[k][TsLowW-1:0]};
-      ts_high[k] = st_q.timestamp[TsW-1:TsLowW] + ts_q[k][TsW-1:TsLowW] +
-          (TsW - TsLowW)'(ts_q[k][TsW]);
-    end
-  end
+  assign tau_scaled = (st_q.rate == cbd_pkg::Rate4800) ? TsOffsetW'(tau_uw >> 6) :
+      TsOffsetW'(tau_uw >> 5);
+  assign ts_offset = tau_scaled - delay;
+  assign ts_low = {1'b0, st_q.timestamp[TsLowW-1:0]} + {1'b0, ts_q[TsLowW-1:0]};
+  assign ts_high = st_q.timestamp[TsW-1:TsLowW] + ts_q[TsW-1:TsLowW] + (TsW - TsLowW)'(ts_q[TsW]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ts_q <= '{default: '0};
-    end else begin
-      for (int unsigned k = 0; k < 2; k++) begin
-        if (state_q == StCorrelate) begin
-          ts_q[k] <= (TsW + 1)'(ts_offset[k]);
-        end else if (state_q == StRotate) begin
-          ts_q[k] <= {ts_low[k][TsLowW], ts_q[k][TsW-1:TsLowW], ts_low[k][TsLowW-1:0]};
-        end else if (state_q == StRank) begin
-          ts_q[k] <= {1'b0, ts_high[k], ts_q[k][TsLowW-1:0]};
-        end
-      end
+      ts_q <= '0;
+    end else if (state_q == StCorrelate) begin
+      ts_q <= (TsW + 1)'(ts_offset);
+    end else if (state_q == StRotate) begin
+      ts_q <= {ts_low[TsLowW], ts_q[TsW-1:TsLowW], ts_low[TsLowW-1:0]};
+    end else if (state_q == StRank) begin
+      ts_q <= {1'b0, ts_high, ts_q[TsLowW-1:0]};
     end
   end
 
-  assign timestamp = ts_q[best_skewed][TsW-1:0];
+  assign timestamp = ts_q[TsW-1:0];
 
   // ES/N0
 
-  logic esno_busy;
-  logic esno_done;
+  // A searched beat is written to the ring once its search has decided, and the beat that takes
+  // the UW is not written, so the ring still holds the held window when the estimate reads it.
+  // Alignment 1 pairs the oldest I with the Q that the held beat's write replaced, which is kept
+  // with the candidate.
+  logic                    esno_busy;
+  logic                    esno_done;
   logic signed [EsnoW-1:0] esno_result;
+  logic        [  MfW-1:0] replaced_q;
+  logic                    ring_write;
+  logic                    take;  // the held candidate becomes the UW on this beat
+  logic                    hold;  // this beat's candidate is held
+  logic                    before_due_q;  // replaced Q of the held beat arrives
 
   if (EsnoOn) begin : g_esno
-    logic esno_write;
-    logic esno_start;
+    logic            esno_start;
+    logic [PosW-1:0] ring_pos;
+    logic            ring_full;
+    logic [PosW-1:0] ring_pos_q;  // ring position of the beat under search
+    logic            ring_full_q;
 
-    assign esno_write = (state_q == StSymbol) && !st_q.finished && !st_q.locked &&
-        (beat_q.index < SymbolW'(st_q.uw_limit));
-    assign esno_start = (state_q == StDecide) && !st_q.locked && uw_found;
+    assign esno_start = (state_q == StDecide) && take;
+    assign ring_pos   = (state_q == StSymbol) ? st_q.search[PosW-1:0] : ring_pos_q;
+    assign ring_full  = (state_q == StSymbol) ? st_q.search[PosW] : ring_full_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_pos_q  <= '0;
+        ring_full_q <= 1'b0;
+      end else if (state_q == StSymbol) begin
+        ring_pos_q  <= st_q.search[PosW-1:0];
+        ring_full_q <= st_q.search[PosW];
+      end
+    end
 
     cbd_esn0 #(
         .Cfg (Cfg),
@@ -347,16 +374,18 @@ module cbd_frame_sync #(
     ) u_esn0 (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .write_i      (esno_write),
+        .write_i      (ring_write),
         .write_ctx_i  (ctx_q),
-        .write_pos_i  (st_q.search[PosW-1:0]),
-        .write_full_i (st_q.search[PosW]),
+        .write_pos_i  (ring_pos),
+        .write_full_i (ring_full),
         .write_value_i(beat_q.value),
+        .replaced_q_o (replaced_q),
         .start_i      (esno_start),
         .start_ctx_i  (ctx_q),
-        .oldest_pos_i (st_q.search[PosW-1:0]),
-        .rotation_i   (best),
-        .skewed_i     (best_skewed),
+        .oldest_pos_i (ring_pos_q),
+        .before_q_i   (st_q.held_before_q),
+        .rotation_i   (st_q.held_rotation),
+        .skewed_i     (st_q.held_skewed),
         .qpsk_i       (qpsk),
         .uw_i         (st_q.uw),
         .busy_o       (esno_busy),
@@ -367,6 +396,7 @@ module cbd_frame_sync #(
     assign esno_busy   = 1'b0;
     assign esno_done   = 1'b1;
     assign esno_result = '0;
+    assign replaced_q  = '0;
   end
 
   // CONTROL
@@ -394,6 +424,9 @@ module cbd_frame_sync #(
     retire_pending_d = retire_pending_q;
     lock_d           = 1'b0;
     data_take        = 1'b0;
+    ring_write       = 1'b0;
+    take             = 1'b0;
+    hold             = 1'b0;
     retire_d         = 1'b0;
     finishing_d      = 1'b0;
     init_d           = 1'b0;
@@ -435,7 +468,7 @@ module cbd_frame_sync #(
         if (step_q != '0) begin
           st_d[load_word*WordW+:WordW] = ram_rdata;
         end
-        if (step_q[WordIdxW]) begin
+        if (step_q == (WordIdxW + 1)'(Words)) begin
           step_d = '0;
           case (beat_q.kind)
             cbd_pkg::BackSymbol: state_d = StSymbol;
@@ -462,9 +495,10 @@ module cbd_frame_sync #(
       StSymbol: begin
         state_d = StRun;
         if (!st_q.finished) begin
-          st_d.window = {st_q.window[UwLen-2:0], pair};
+          st_d.window = {st_q.window[WindowLen-2:0], pair};
           if (!st_q.locked) begin
-            if (beat_q.index >= SymbolW'(st_q.uw_limit)) begin
+            // A held candidate is still taken or replaced at or above the limit
+            if (beat_q.index >= SymbolW'(st_q.uw_limit) && !st_q.held) begin
               st_d.finished = 1'b1;
               status_d      = cbd_pkg::StatusNoUw;
               end_pending_d = 1'b1;
@@ -475,6 +509,8 @@ module cbd_frame_sync #(
               end
               if (st_d.search[PosW]) begin
                 state_d = StCorrelate;
+              end else begin
+                ring_write = 1'b1;
               end
             end
           end else if (st_q.pilot_due) begin
@@ -506,15 +542,28 @@ module cbd_frame_sync #(
       StDecide: begin
         state_d = StRun;
         if (!st_q.locked) begin
-          if (uw_found) begin
-            st_d.locked    = 1'b1;
-            st_d.rotation  = best;
-            st_d.search    = (PosW + 1)'({best_skewed, best});
-            st_d.timestamp = timestamp;
-            lock_d         = 1'b1;
-            if (EsnoOn) begin
-              state_d = StEsno;
-            end
+          take = st_q.held &&
+              (st_q.held_final || !(uw_found && uw_corr > $signed({1'b0, st_q.held_corr})));
+          hold = !take && uw_found;
+          if (take) begin
+            st_d.locked     = 1'b1;
+            st_d.held       = 1'b0;
+            st_d.held_final = 1'b0;
+            st_d.rotation   = st_q.held_rotation;
+            st_d.search     = (PosW + 1)'({st_q.held_skewed, st_q.held_rotation});
+            st_d.timestamp  = timestamp;
+            lock_d          = 1'b1;
+            state_d         = StTake;
+          end else begin
+            ring_write = 1'b1;
+          end
+          if (hold) begin
+            st_d.held          = 1'b1;
+            st_d.held_final    = beat_q.index >= SymbolW'(st_q.uw_limit);
+            st_d.held_corr     = HeldCorrW'(uw_corr);
+            st_d.held_skewed   = best_skewed;
+            st_d.held_rotation = best;
+            st_d.held_tau      = beat_q.tau;
           end
         end else begin
           // A failed block ends the burst before its trigger symbol is written
@@ -528,6 +577,12 @@ module cbd_frame_sync #(
             data_take = 1'b1;
           end
         end
+      end
+
+      // The taking beat is the first data symbol, written in the rotation and alignment of the UW
+      StTake: begin
+        data_take = 1'b1;
+        state_d   = EsnoOn ? StEsno : StRun;
       end
 
       StEsno: begin
@@ -575,6 +630,12 @@ module cbd_frame_sync #(
       default: state_d = StIdle;
     endcase
 
+    // The replaced Q returns in the cycle after the held beat's write, which is always spent in
+    // the run state, so it reaches the state before any store
+    if (before_due_q) begin
+      st_d.held_before_q = replaced_q;
+    end
+
     // DATA SYMBOL
     if (data_take) begin
       rec_write_d = 1'b1;
@@ -604,7 +665,7 @@ module cbd_frame_sync #(
       end_pending_q    <= 1'b0;
       init_pending_q   <= 1'b0;
       retire_pending_q <= 1'b0;
-      dropped_q        <= '0;
+      before_due_q     <= 1'b0;
       lock_q           <= 1'b0;
       retire_q         <= 1'b0;
       finishing_q      <= 1'b0;
@@ -625,14 +686,12 @@ module cbd_frame_sync #(
       init_q           <= init_d;
       rec_write_q      <= rec_write_d;
       rec_write_data_q <= rec_write_data_d;
+      before_due_q     <= hold && EsnoOn;
       if (beat_take) begin
         beat_q <= beat_i;
         if (state_q == StIdle) begin
           ctx_q <= beat_i.tok.ctx;
         end
-      end
-      if (state_q == StSymbol) begin
-        dropped_q <= st_q.window[UwLen-1][PairW-1:SoftW];
       end
     end
   end
@@ -714,7 +773,7 @@ module cbd_frame_sync #(
   else $error("cbd_frame_sync: payload length %0d past %0d", st_q.payload_len, Cfg.max_payload);
 
   esno_only_while_waiting_a :
-  assert property (esno_busy |-> state_q == StEsno)
+  assert property (esno_busy |-> state_q == StTake || state_q == StEsno)
   else $error("cbd_frame_sync: Es/N0 estimate outside its wait state");
 
   // The back takes the tracking gains from the job after the lock, so the lock pulse of a job
@@ -770,6 +829,52 @@ module cbd_frame_sync #(
   pilot_due_after_block_a :
   assert property (state_q == StSymbol && st_q.pilot_due |-> st_q.locked && !st_q.in_pilot)
   else $error("cbd_frame_sync: pilot check due outside a locked burst or inside a block");
+
+  // HELD UW CANDIDATE
+
+  held_before_lock_a :
+  assert property (state_q == StRun && st_q.held |-> !st_q.locked)
+  else $error("cbd_frame_sync: UW candidate of context %0d held after lock", ctx_q);
+
+  held_final_only_held_a :
+  assert property (state_q == StRun && st_q.held_final |-> st_q.held)
+  else $error("cbd_frame_sync: final UW candidate flag without a candidate");
+
+  take_only_held_a :
+  assert property (take |-> state_q == StDecide && st_q.held && !st_q.locked)
+  else $error("cbd_frame_sync: UW taken without a held candidate");
+
+  final_taken_a :
+  assert property (state_q == StDecide && !st_q.locked && st_q.held_final |-> take)
+  else $error("cbd_frame_sync: candidate held at the limit not taken on the next symbol beat");
+
+  replace_only_larger_a :
+  assert property (state_q == StDecide && !st_q.locked && st_q.held && !take |->
+                   hold && uw_corr > $signed(
+      {1'b0, st_q.held_corr}
+  ))
+  else $error("cbd_frame_sync: held candidate dropped or replaced by a c no larger");
+
+  held_corr_range_a :
+  assert property (hold |-> uw_corr >= 0 && uw_corr <= CorrW'(512))
+  else $error("cbd_frame_sync: candidate c %0d outside 0 to 512", uw_corr);
+
+  held_skewed_only_oqpsk_a :
+  assert property (state_q == StRun && st_q.held && !oqpsk |-> !st_q.held_skewed)
+  else $error("cbd_frame_sync: held candidate in alignment 1 outside OQPSK");
+
+  search_ends_a :
+  assert property (state_q == StSymbol && !st_q.locked && !st_q.finished |->
+                   beat_q.index <= SymbolW'(st_q.uw_limit) + 1'b1)
+  else $error("cbd_frame_sync: UW search of context %0d past the limit plus one", ctx_q);
+
+  before_q_in_run_a :
+  assert property (before_due_q |-> state_q == StRun)
+  else $error("cbd_frame_sync: replaced Q of a held beat arrives outside the run state");
+
+  no_ring_write_at_take_a :
+  assert property (take |-> !ring_write)
+  else $error("cbd_frame_sync: ring write on the beat that takes the UW");
 
   skewed_only_oqpsk_a :
   assert property (st_q.locked && !oqpsk |-> !st_q.search[AlignBit])
