@@ -184,6 +184,13 @@ module tb_cbd_frame_sync;
     int slips;
     logic [71:0] timestamp;
     int esn0;
+    // UW candidate waiting for the next symbol beat
+    bit held;
+    bit held_final;
+    int held_c;
+    int held_alignment;
+    int held_rotation;
+    logic [31:0] held_tau;
 
     function new(token_t tok);
       cfg = tok.cfg;
@@ -225,15 +232,30 @@ module tb_cbd_frame_sync;
       end
     endfunction
 
-    // c(r) over the last 32 pairs, UW bit 31 for the oldest
-    function int uw_corr(int align, int r);
+    // c(r) over the 32 pairs that end back beats before the newest, UW bit 31 for the oldest
+    function int uw_corr(int align, int r, int back = 0);
       int c;
       c = 0;
       for (int i = 0; i < 32; i++) begin
         int si, sq, di, dq, ri, rq;
-        pair(align, soft_a.size() - 32 + i, si, sq, di, dq);
+        pair(align, soft_a.size() - back - 32 + i, si, sq, di, dq);
         rot(r, si, sq, ri, rq);
         c += (cfg.uw[31-i] ? -1 : 1) * proj(ri, rq);
+      end
+      return c;
+    endfunction
+
+    // P of the 16 alignment-0 pairs before the window in rotation r, +1 on odd j, zero before the
+    // first beat
+    function int tail_corr(int r);
+      int c;
+      c = 0;
+      for (int j = 0; j < 16; j++) begin
+        int m, ri, rq;
+        m = soft_a.size() - 48 + j;
+        if (m < 0) continue;
+        rot(r, soft_a[m], soft_b[m], ri, rq);
+        c += (j % 2 == 1 ? 1 : -1) * proj(ri, rq);
       end
       return c;
     endfunction
@@ -298,6 +320,7 @@ module tb_cbd_frame_sync;
       return 0;
     endfunction
 
+    // Over the held window, which ends one beat before the newest
     function int estimate_esn0();
       longint sa;
       longint energy;
@@ -309,7 +332,7 @@ module tb_cbd_frame_sync;
       for (int i = 0; i < 32; i++) begin
         int si, sq, di, dq, ri, rq, u;
         longint p;
-        pair(alignment, soft_a.size() - 32 + i, si, sq, di, dq);
+        pair(alignment, soft_a.size() - 33 + i, si, sq, di, dq);
         rot(rotation, di, dq, ri, rq);
         u = cfg.uw[31-i] ? -1 : 1;
         if (two_components()) begin
@@ -351,6 +374,8 @@ module tb_cbd_frame_sync;
   int lock_alignment[int];  // by burst, as the model found it
   int lock_corr[int][8];  // c of {alignment, r} at lock, by burst
   int failed_rule[int];  // pilot rule that ended the burst, by burst
+  int held_index[int];  // symbol index of the last candidate held, by burst
+  int replacements[int];  // held candidates replaced, by burst
 
   function automatic header_t model_header(int ctx);
     header_t h;
@@ -380,13 +405,16 @@ module tb_cbd_frame_sync;
     models[ctx].ending   = 1'b1;
   endfunction
 
-  function automatic void model_search(int ctx, int burst, back_beat_t b);
+  // Returns 1 when the held candidate is taken on this beat, which is then the first data symbol
+  function automatic bit model_search(int ctx, int burst, back_beat_t b);
     context_model m;
     int best_align;
     int best;
     int best_c;
+    bit found;
+    int corr[8];
     m = models[ctx];
-    if (m.soft_a.size() < 32) return;
+    if (m.soft_a.size() < 32) return 1'b0;
 
     // Largest c, on a tie the lower alignment and then the lower r
     best_align = 0;
@@ -396,7 +424,7 @@ module tb_cbd_frame_sync;
       for (int r = 0; r < 4; r++) begin
         int c;
         c = m.uw_corr(align, r);
-        lock_corr[burst][4*align+r] = c;
+        corr[4*align+r] = c;
         if (c > best_c) begin
           best_align = align;
           best = r;
@@ -404,18 +432,21 @@ module tb_cbd_frame_sync;
         end
       end
     end
-    if (best_c < m.threshold(m.cfg.uw_thr) || 16 * best_c < 10 * m.window_magnitude()) return;
+    found = best_c >= m.threshold(m.cfg.uw_thr) && 16 * best_c >= 10 * m.window_magnitude() &&
+        (m.oqpsk() || 8 * m.tail_corr(best) >= best_c);
 
-    begin
+    if (m.held && (m.held_final || !(found && best_c > m.held_c))) begin
       logic [31:0] span;
       logic [31:0] tau_uw;
+      m.held = 1'b0;
       m.locked = 1'b1;
       m.lock_in_job = 1'b1;
-      m.alignment = best_align;
-      m.rotation = best;
-      m.lock_rotation = best;
-      span = !m.oqpsk() ? 32'(124 << 16) : (best_align == 1) ? 32'(130 << 16) : 32'(128 << 16);
-      tau_uw = b.tau - span;
+      m.alignment = m.held_alignment;
+      m.rotation = m.held_rotation;
+      m.lock_rotation = m.held_rotation;
+      span = !m.oqpsk() ? 32'(124 << 16) : (m.held_alignment == 1) ? 32'(130 << 16) :
+          32'(128 << 16);
+      tau_uw = m.held_tau - span;
       if (m.cfg.rate == Rate4800) begin
         m.timestamp = {m.start, 8'd0} + 72'(tau_uw >> 6) - 72'd19584;
       end else begin
@@ -423,8 +454,21 @@ module tb_cbd_frame_sync;
       end
       m.esn0 = Cfg.enable_esn0 ? m.estimate_esn0() : 0;
       exp_locks.push_back(ctx);
-      lock_alignment[burst] = best_align;
+      lock_alignment[burst] = m.held_alignment;
+      return 1'b1;
     end
+    if (found) begin
+      if (m.held) replacements[burst]++;
+      m.held = 1'b1;
+      m.held_final = b.index >= m.cfg.uw_limit;
+      m.held_c = best_c;
+      m.held_alignment = best_align;
+      m.held_rotation = best;
+      m.held_tau = b.tau;
+      lock_corr[burst] = corr;
+      held_index[burst] = int'(b.index);
+    end
+    return 1'b0;
   endfunction
 
   function automatic void model_symbol(int ctx, int burst, back_beat_t b);
@@ -432,7 +476,7 @@ module tb_cbd_frame_sync;
     int si, sq, di, dq;
     m = models[ctx];
     if (m.finished) return;
-    if (!m.locked && b.index >= m.cfg.uw_limit) begin
+    if (!m.locked && !m.held && b.index >= m.cfg.uw_limit) begin
       model_finish(ctx, StatusNoUw);
       return;
     end
@@ -442,10 +486,7 @@ module tb_cbd_frame_sync;
     m.soft_b.push_back(m.two_components() ? soft_of(b.value.q) : 0);
     m.dero_i.push_back(b.value.i);
     m.dero_q.push_back(b.value.q);
-    if (!m.locked) begin
-      model_search(ctx, burst, b);
-      return;
-    end
+    if (!m.locked && !model_search(ctx, burst, b)) return;
 
     // The check comes first on the beat after the block, and a failed block ends the burst
     // before that symbol is written
@@ -543,6 +584,8 @@ module tb_cbd_frame_sync;
     bit skewed;  // OQPSK beats paired as in alignment 1
     bit send_uw;
     int preamble;  // symbols ahead of the UW
+    int preamble_amplitude;  // zero for the amplitude of the burst
+    bit preamble_constant;  // a carrier instead of the alternating preamble
     int slip_block;  // pilot block from which the channel turns further, -1 for none
     int slip_turn;
     int weak_block;  // pilot block sent at weak_amplitude, -1 for none
@@ -585,6 +628,8 @@ module tb_cbd_frame_sync;
     bit want_finish;
     bit check_timestamp;
     logic [31:0] want_freq;  // DDS word of the job in which the burst ends
+    int want_held;  // index of the last UW candidate held, -1 when only the model decides
+    int want_replacements;  // -1 when only the model decides
   } burst_t;
 
   typedef struct {back_beat_t beats[$];} job_t;
@@ -703,14 +748,16 @@ module tb_cbd_frame_sync;
     amp = (b.amplitude != 0) ? b.amplitude : (two ? Diagonal : Amplitude);
     end_position = -1;
 
-    // Preamble, alternating from -s0, on I alone for OQPSK
+    // Preamble, alternating and ending on +1 next to the UW, on I alone for OQPSK
     for (int k = 0; k < b.preamble; k++) begin
       int u;
       int uq;
-      u  = (k % 2 == 0) ? -1 : 1;
+      int pa;
+      u  = (b.preamble_constant || (b.preamble - 1 - k) % 2 == 0) ? 1 : -1;
       uq = (b.mode == ModeOqpsk) ? 1 : u;
-      xi.push_back(b.q_only ? 0 : u * amp);
-      xq.push_back(two ? (b.q_zero ? 0 : uq * amp) : u * b.bpsk_q);
+      pa = (b.preamble_amplitude != 0) ? b.preamble_amplitude : amp;
+      xi.push_back(b.q_only ? 0 : u * pa);
+      xq.push_back(two ? (b.q_zero ? 0 : uq * pa) : u * b.bpsk_q);
       rotations.push_back(r);
       silent.push_back(1'b0);
     end
@@ -952,6 +999,8 @@ module tb_cbd_frame_sync;
     b.skewed = 1'b0;
     b.send_uw = 1'b1;
     b.preamble = 32;
+    b.preamble_amplitude = 0;
+    b.preamble_constant = 1'b0;
     b.slip_block = -1;
     b.slip_turn = 0;
     b.weak_block = -1;
@@ -992,6 +1041,8 @@ module tb_cbd_frame_sync;
     b.want_esn0 = -1;
     b.want_finish = 1'b1;
     b.check_timestamp = 1'b0;
+    b.want_held = -1;
+    b.want_replacements = -1;
     return b;
   endfunction
 
@@ -1420,6 +1471,93 @@ module tb_cbd_frame_sync;
       b.start = 64'hE0_0000;
       bursts.push_back(b);
     end
+
+    // The UW completes on the last symbol of job 15, so the void job 16 meets a held candidate
+    // and the burst ends without lock
+    b = default_burst("bpsk void job while a candidate is held", 9, ModeBpsk, Rate4800);
+    b.ending = EndVoid;
+    b.cut_job = 16;
+    b.want_status = StatusOverrun;
+    b.want_symbols = 0;
+    b.want_held = 183;
+    b.start = 64'hF0_0000;
+    bursts.push_back(b);
+
+    // Preamble tail test. A carrier ahead of the UW gives P = 0 and no candidate. At 2048 the
+    // default UW gives c = 13 * 2 + 19 * 2 = 64, and a preamble at 512 (soft 0 and -1) gives
+    // P = 8, so 8 P = c passes.
+    b = default_burst("bpsk carrier instead of the preamble", 14, ModeBpsk, Rate4800);
+    b.preamble_constant = 1'b1;
+    b.noise = 0;
+    b.want_status = StatusNoUw;
+    b.want_symbols = 0;
+    b.start = 64'hF5_0000;
+    bursts.push_back(b);
+    b = default_burst("bpsk tail at 8 P = c", 15, ModeBpsk, Rate2400);
+    b.amplitude = 2048;
+    b.preamble_amplitude = 512;
+    b.noise = 0;
+    b.uw_thr = 8'd64;
+    b.want_held = 153;
+    b.start = 64'hF6_0000;
+    bursts.push_back(b);
+    if (Cfg.enable_qpsk) begin
+      b = default_burst("qpsk carrier instead of the preamble", 16, ModeQpsk, Rate4800);
+      b.preamble_constant = 1'b1;
+      b.noise = 0;
+      b.want_status = StatusNoUw;
+      b.want_symbols = 0;
+      b.start = 64'hF7_0000;
+      bursts.push_back(b);
+    end
+
+    // Candidate held on the last symbol below the limit and taken on the symbol at the limit, and
+    // the same UW one symbol past the limit
+    b = default_burst("bpsk uw taken at the limit", 10, ModeBpsk, Rate4800);
+    b.uw_limit = 184;
+    b.want_held = 183;
+    b.start = 64'hF1_0000;
+    bursts.push_back(b);
+    b = default_burst("bpsk uw at the limit", 11, ModeBpsk, Rate4800);
+    b.uw_limit = 183;
+    b.want_status = StatusNoUw;
+    b.want_symbols = 0;
+    b.start = 64'hF2_0000;
+    bursts.push_back(b);
+
+    // A UW of two runs is matched one and two beats early, with c of 125, 140 and then 160 at
+    // the full UW, so each symbol beat replaces the candidate (OQPSK has no tail test). The
+    // threshold 82, scaled to 123, turns away the preamble's best of 120. With 33 preamble
+    // symbols the last two candidates straddle jobs 15 and 16 and a job token.
+    if (Cfg.enable_qpsk) begin
+      b = default_burst("oqpsk candidates replaced across a job", 12, ModeOqpsk, Rate4800);
+      b.uw = 32'hFFFF_0000;
+      b.uw_thr = 8'd82;
+      b.preamble = 33;
+      b.noise = 0;
+      b.job_tokens = 1'b1;
+      b.want_held = 184;
+      b.want_replacements = 2;
+      b.check_timestamp = 1'b1;
+      b.start = 64'hF3_0000;
+      bursts.push_back(b);
+
+      // With the limit at 183 the candidate of 182 is replaced once at 183 and that one is taken
+      // at 184, one symbol early, although 184 correlates higher
+      b = default_burst("oqpsk one replacement at the limit", 13, ModeOqpsk, Rate4800);
+      b.uw = 32'hFFFF_0000;
+      b.uw_thr = 8'd82;
+      b.preamble = 33;
+      b.noise = 0;
+      b.uw_limit = 183;
+      b.payload = 99;  // ends in the same job either way
+      b.want_symbols = 99;
+      b.want_held = 183;
+      b.want_replacements = 1;
+      b.check_bits = 1'b0;
+      b.start = 64'hF4_0000;
+      bursts.push_back(b);
+    end
   endtask
 
   // DRIVER
@@ -1632,6 +1770,24 @@ module tb_cbd_frame_sync;
       end else begin
         check(h.timestamp == '0 && h.fraction == '0 && h.rotation == '0 && h.esn0 == '0, $sformatf(
               "%s: lock fields set without lock", b.name));
+      end
+      if (b.want_held >= 0) begin
+        check(held_index.exists(id) && held_index[id] == b.want_held, $sformatf(
+              "%s: model held its last UW candidate at %0d, want %0d",
+              b.name,
+              held_index.exists(
+                  id
+              ) ? held_index[id] : -1,
+              b.want_held
+              ));
+      end
+      if (b.want_replacements >= 0) begin
+        check(replacements[id] == b.want_replacements, $sformatf(
+              "%s: %0d UW candidates replaced, want %0d",
+              b.name,
+              replacements[id],
+              b.want_replacements
+              ));
       end
       if (b.want_esn0 >= 0) begin
         check(int'(h.esn0) == b.want_esn0, $sformatf(
