@@ -321,12 +321,14 @@ module cbd_frame_sync #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ts_q <= '0;
-    end else if (state_q == StCorrelate) begin
-      ts_q <= (TsW + 1)'(ts_offset);
-    end else if (state_q == StRotate) begin
-      ts_q <= {ts_low[TsLowW], ts_q[TsW-1:TsLowW], ts_low[TsLowW-1:0]};
-    end else if (state_q == StRank) begin
-      ts_q <= {1'b0, ts_high, ts_q[TsLowW-1:0]};
+    end else begin
+      if (state_q == StCorrelate) begin
+        ts_q <= (TsW + 1)'(ts_offset);
+      end else if (state_q == StRotate) begin
+        ts_q <= {ts_low[TsLowW], ts_q[TsW-1:TsLowW], ts_low[TsLowW-1:0]};
+      end else if (state_q == StRank) begin
+        ts_q <= {1'b0, ts_high, ts_q[TsLowW-1:0]};
+      end
     end
   end
 
@@ -546,20 +548,18 @@ module cbd_frame_sync #(
               (st_q.held_final || !(uw_found && uw_corr > $signed({1'b0, st_q.held_corr})));
           hold = !take && uw_found;
           if (take) begin
-            st_d.locked     = 1'b1;
-            st_d.held       = 1'b0;
-            st_d.held_final = 1'b0;
-            st_d.rotation   = st_q.held_rotation;
-            st_d.search     = (PosW + 1)'({st_q.held_skewed, st_q.held_rotation});
-            st_d.timestamp  = timestamp;
-            lock_d          = 1'b1;
-            state_d         = StTake;
+            st_d.locked    = 1'b1;
+            st_d.rotation  = st_q.held_rotation;
+            st_d.search    = (PosW + 1)'({st_q.held_skewed, st_q.held_rotation});
+            st_d.timestamp = timestamp;
+            lock_d         = 1'b1;
+            state_d        = StTake;
           end else begin
             ring_write = 1'b1;
           end
+          st_d.held       = hold;
+          st_d.held_final = hold && beat_q.index >= SymbolW'(st_q.uw_limit);
           if (hold) begin
-            st_d.held          = 1'b1;
-            st_d.held_final    = beat_q.index >= SymbolW'(st_q.uw_limit);
             st_d.held_corr     = HeldCorrW'(uw_corr);
             st_d.held_skewed   = best_skewed;
             st_d.held_rotation = best;
