@@ -1058,6 +1058,22 @@ module tb_cbd_frame_sync;
 
   // SCENARIOS
 
+  // LOST by one pilot rule at a block, with the data symbols before it
+  function automatic burst_t lost_at(burst_t b, int block, int rule);
+    b.lost_block = block;
+    b.want_rule = rule;
+    b.want_status = StatusLost;
+    b.want_symbols = 256 * (block + 1);
+    b.want_slips = (rule == 3);
+    return b;
+  endfunction
+
+  function automatic burst_t no_uw(burst_t b);
+    b.want_status  = StatusNoUw;
+    b.want_symbols = 0;
+    return b;
+  endfunction
+
   task automatic add_scenarios();
     burst_t b;
 
@@ -1090,14 +1106,12 @@ module tb_cbd_frame_sync;
     b = default_burst("no uw, limit 287", 7, Cfg.enable_qpsk ? ModeQpsk : ModeBpsk, Rate4800);
     b.send_uw = 1'b0;
     b.uw_limit = 287;  // last symbol of a job, so a late end shows in the DDS word
-    b.want_status = StatusNoUw;
-    b.want_symbols = 0;
+    b = no_uw(b);
     bursts.push_back(b);
     b = default_burst("no uw, limit 201", 8, ModeBpsk, Rate2400);
     b.send_uw = 1'b0;
     b.uw_limit = 201;
-    b.want_status = StatusNoUw;
-    b.want_symbols = 0;
+    b = no_uw(b);
     bursts.push_back(b);
 
     // Pilot blocks: a quarter-turn and a half-turn slip, and a collapse. Each ends the burst as
@@ -1109,38 +1123,24 @@ module tb_cbd_frame_sync;
       b.want_rotation = 1;
       b.slip_block = 0;
       b.slip_turn = 1;
-      b.lost_block = 0;
-      b.want_rule = 3;
-      b.want_status = StatusLost;
-      b.want_symbols = 256;
-      b.want_slips = 1;
+      b = lost_at(b, 0, 3);
       bursts.push_back(b);
       b = default_burst("qpsk lost at block 1", 10, ModeQpsk, Rate2400);
       b.payload = 800;
       b.weak_block = 1;
-      b.lost_block = 1;
-      b.want_rule = 2;
-      b.want_status = StatusLost;
-      b.want_symbols = 512;
+      b = lost_at(b, 1, 2);
       bursts.push_back(b);
     end
     b = default_burst("bpsk slip at block 1", 11, ModeBpsk, Rate4800);
     b.payload = 600;
     b.slip_block = 1;
     b.slip_turn = 2;
-    b.lost_block = 1;
-    b.want_rule = 3;
-    b.want_status = StatusLost;
-    b.want_symbols = 512;
-    b.want_slips = 1;
+    b = lost_at(b, 1, 3);
     bursts.push_back(b);
     b = default_burst("bpsk lost at block 0", 12, ModeBpsk, Rate4800);
     b.payload = 300;
     b.weak_block = 0;
-    b.lost_block = 0;
-    b.want_rule = 2;
-    b.want_status = StatusLost;
-    b.want_symbols = 256;
+    b = lost_at(b, 0, 2);
     bursts.push_back(b);
 
     // Longest payload, seven pilot blocks
@@ -1208,8 +1208,7 @@ module tb_cbd_frame_sync;
     b.amplitude = 2560;
     b.noise = 0;
     b.uw_thr = 8'd84;
-    b.want_status = StatusNoUw;
-    b.want_symbols = 0;
+    b = no_uw(b);
     b.start = 64'h20_0000;
     bursts.push_back(b);
 
@@ -1221,8 +1220,7 @@ module tb_cbd_frame_sync;
       b = default_burst("qpsk uw below scaled threshold", 20, ModeQpsk, Rate4800);
       b.amplitude = 1536;
       b.noise = 0;
-      b.want_status = StatusNoUw;
-      b.want_symbols = 0;
+      b = no_uw(b);
       bursts.push_back(b);
       b = default_burst("qpsk uw at scaled threshold", 20, ModeQpsk, Rate4800);
       b.amplitude = 1536;
@@ -1234,12 +1232,9 @@ module tb_cbd_frame_sync;
       b = default_burst("qpsk weak pilot block", 21, ModeQpsk, Rate4800);
       b.payload = 300;
       b.weak_block = 0;
-      b.lost_block = 0;
-      b.want_rule = 2;
       b.weak_amplitude = 1024;
       b.noise = 0;
-      b.want_status = StatusLost;
-      b.want_symbols = 256;
+      b = lost_at(b, 0, 2);
       bursts.push_back(b);
       // A block turned a quarter at 1536 gives c0 = 48 at r = 1, between 36 and 72, and still
       // ends the burst
@@ -1250,11 +1245,7 @@ module tb_cbd_frame_sync;
       b.slip_turn = 1;
       b.weak_block = 0;
       b.weak_amplitude = 1536;
-      b.lost_block = 0;
-      b.want_rule = 3;
-      b.want_status = StatusLost;
-      b.want_symbols = 256;
-      b.want_slips = 1;
+      b = lost_at(b, 0, 3);
       bursts.push_back(b);
       b = default_burst("qpsk tie of rotations 0 and 1", 22, ModeQpsk, Rate2400);
       b.q_only = 1'b1;
@@ -1293,11 +1284,7 @@ module tb_cbd_frame_sync;
       b.want_alignment = 1;
       b.slip_block = 0;
       b.slip_turn = 3;
-      b.lost_block = 0;
-      b.want_rule = 3;
-      b.want_status = StatusLost;
-      b.want_symbols = 256;
-      b.want_slips = 1;
+      b = lost_at(b, 0, 3);
       bursts.push_back(b);
 
 
@@ -1395,10 +1382,7 @@ module tb_cbd_frame_sync;
     b.preamble = 33;
     b.payload = 300;
     b.weak_block = 0;
-    b.lost_block = 0;
-    b.want_rule = 2;
-    b.want_status = StatusLost;
-    b.want_symbols = 256;
+    b = lost_at(b, 0, 2);
     b.start = 64'h80_0000;
     bursts.push_back(b);
 
@@ -1407,10 +1391,7 @@ module tb_cbd_frame_sync;
     b = default_burst("bpsk payload 257 lost at block 0", 1, ModeBpsk, Rate2400);
     b.payload = 257;
     b.weak_block = 0;
-    b.lost_block = 0;
-    b.want_rule = 2;
-    b.want_status = StatusLost;
-    b.want_symbols = 256;
+    b = lost_at(b, 0, 2);
     b.start = 64'h90_0000;
     bursts.push_back(b);
     b = default_burst("bpsk payload 257", 2, ModeBpsk, Rate4800);
@@ -1424,10 +1405,7 @@ module tb_cbd_frame_sync;
     b.payload = 300;
     b.shift_data = 100;
     b.beat_shift = 1;
-    b.lost_block = 0;
-    b.want_rule = 1;
-    b.want_status = StatusLost;
-    b.want_symbols = 256;
+    b = lost_at(b, 0, 1);
     b.unchecked_first = 100;
     b.unchecked_last = 255;
     b.start = 64'hB0_0000;
@@ -1436,10 +1414,7 @@ module tb_cbd_frame_sync;
     b.payload = 300;
     b.shift_data = 100;
     b.beat_shift = -1;
-    b.lost_block = 0;
-    b.want_rule = 1;
-    b.want_status = StatusLost;
-    b.want_symbols = 256;
+    b = lost_at(b, 0, 1);
     b.unchecked_first = 100;
     b.unchecked_last = 255;
     b.start = 64'hC0_0000;
@@ -1462,10 +1437,7 @@ module tb_cbd_frame_sync;
       b = default_burst("oqpsk half-symbol slip before block 0", 8, ModeOqpsk, Rate4800);
       b.payload = 300;
       b.skew_data = 200;
-      b.lost_block = 0;
-      b.want_rule = 1;
-      b.want_status = StatusLost;
-      b.want_symbols = 256;
+      b = lost_at(b, 0, 1);
       b.unchecked_first = 199;
       b.unchecked_last = 255;
       b.start = 64'hE0_0000;
@@ -1489,8 +1461,7 @@ module tb_cbd_frame_sync;
     b = default_burst("bpsk carrier instead of the preamble", 14, ModeBpsk, Rate4800);
     b.preamble_constant = 1'b1;
     b.noise = 0;
-    b.want_status = StatusNoUw;
-    b.want_symbols = 0;
+    b = no_uw(b);
     b.start = 64'hF5_0000;
     bursts.push_back(b);
     b = default_burst("bpsk tail at 8 P = c", 15, ModeBpsk, Rate2400);
@@ -1505,8 +1476,7 @@ module tb_cbd_frame_sync;
       b = default_burst("qpsk carrier instead of the preamble", 16, ModeQpsk, Rate4800);
       b.preamble_constant = 1'b1;
       b.noise = 0;
-      b.want_status = StatusNoUw;
-      b.want_symbols = 0;
+      b = no_uw(b);
       b.start = 64'hF7_0000;
       bursts.push_back(b);
     end
@@ -1520,8 +1490,7 @@ module tb_cbd_frame_sync;
     bursts.push_back(b);
     b = default_burst("bpsk uw at the limit", 11, ModeBpsk, Rate4800);
     b.uw_limit = 183;
-    b.want_status = StatusNoUw;
-    b.want_symbols = 0;
+    b = no_uw(b);
     b.start = 64'hF2_0000;
     bursts.push_back(b);
 
