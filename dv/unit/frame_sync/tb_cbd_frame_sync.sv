@@ -607,6 +607,7 @@ module tb_cbd_frame_sync;
     int unchecked_last;
     int q_offset;  // constant added to Q, for a known Es/N0
     int extra;  // symbols after the burst's end
+    int end_shift;  // beats by which a lock off the UW moves the end
     int uw_limit;
     logic [31:0] uw;
     logic [7:0] uw_thr;
@@ -883,6 +884,7 @@ module tb_cbd_frame_sync;
 
     // In alignment 1 a symbol's pair is complete one beat later, with its Q
     if (b.skewed) end_position++;
+    end_position += b.end_shift;
 
     // DDS word of the job in which the burst ends, one step per symbol job
     if (!b.send_uw || b.want_status == StatusNoUw) end_position = b.uw_limit - first;
@@ -1022,6 +1024,7 @@ module tb_cbd_frame_sync;
     b.unchecked_last = -1;
     b.q_offset = 0;
     b.extra = 6;
+    b.end_shift = 0;
     b.uw_limit = 288;
     b.uw = DefaultUw;
     b.uw_thr = 8'd80;
@@ -1509,6 +1512,20 @@ module tb_cbd_frame_sync;
       b.want_replacements = 2;
       b.check_timestamp = 1'b1;
       b.start = 64'hF3_0000;
+      bursts.push_back(b);
+
+      // Inside the preamble this UW gives c = 85 at (0, 2) on symbol 165 and again at (1, 1) on
+      // 166. An equal c does not replace the candidate, so the burst locks 18 symbols early.
+      b = default_burst("oqpsk equal c on the next symbol", 14, ModeOqpsk, Rate4800);
+      b.uw = 32'hCFFF_C000;
+      b.uw_thr = 8'd57;  // scaled to 85
+      b.noise = 0;
+      b.want_rotation = 2;
+      b.want_held = 165;
+      b.want_replacements = 0;
+      b.check_bits = 1'b0;
+      b.end_shift = -18;
+      b.start = 64'hF8_0000;
       bursts.push_back(b);
 
       // With the limit at 183 the candidate of 182 is replaced once at 183 and that one is taken
