@@ -1484,6 +1484,16 @@ module tb_cbd_frame_sync;
       bursts.push_back(b);
     end
 
+    // Payload of one symbol, the beat that takes the UW, so the finish waits for the estimate
+    b = default_burst("bpsk payload 1 known es/n0", 17, ModeBpsk, Rate4800);
+    b.payload = 1;
+    b.want_symbols = 1;
+    b.noise = 0;
+    b.q_offset = 1024;
+    b.want_esn0 = Cfg.enable_esn0 ? 193 : 0;
+    b.start = 64'hF9_0000;
+    bursts.push_back(b);
+
     // Candidate held on the last symbol below the limit and taken on the symbol at the limit, and
     // the same UW one symbol past the limit
     b = default_burst("bpsk uw taken at the limit", 10, ModeBpsk, Rate4800);
