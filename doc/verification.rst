@@ -61,6 +61,8 @@ We compare every record with the transmitted symbols and the channel's truth. A 
    * - ``unexplained``
      - an error run that no mapping explains
 
+A record with status OK has a wrong payload when its burst falls in one of the classes ``wrong-position``, ``wrong-rotation``, ``timing-slip``, ``carrier-slip`` or ``unexplained``, or when more than 10% of its bits are wrong and a binomial count at the theoretical BER, taken at Eb/N0 less the mode's BER limit, would reach that many with a chance below 1e-6. Short payloads need the second rule because an error run inside one 32-symbol window can stay below a quarter of its bits. No such record is allowed.
+
 The report lists every failed burst with its seed name, the first symbol in error, the mapping (for example ``I=-TQ[n+1]``, the record's I of data symbol n is the inverted Q sent one symbol later) and the record's status, symbol count, timestamp error, rotation, alignment and slips.
 
 Tests
@@ -85,7 +87,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - model self-checks: FFT against a float DFT, tones, noise only, 32 carriers on and between bins, a 33rd burst, release rule, strongest-sighting rule, scanner restart, registers
      - interpolation within 0.125 bin over a whole bin, coarse words within the estimator's range
    * - ``model-decode``, ``model-decode-oqpsk-timing``, ``model-decode-oqpsk-half-symbol``
-     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, phase steps ending as LOST at the next pilot block (one inside the block), a UW found one beat early, OQPSK at awkward timing
+     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, phase steps ending as LOST at the next pilot block (one inside the block), a UW of the settings that matches one beat early and ends as NO_UW, OQPSK at awkward timing
      - status, symbols, header words, timestamp within a quarter symbol, frequency within 3 sigma of an estimator at twice the bound
    * - ``false-sync``
      - noise only through the whole model, 20,000 frames per rate
@@ -108,6 +110,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``curves`` (longer run)
      - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps over 400 bursts per point in the region of the target and 100 elsewhere, UW lock on 2,000 bursts per rate, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
      - loss at 1e-3, read where the curve falls through 1e-3 for the last time, within 1.0 dB (1.5 dB OQPSK) of theory, every point above theory plus that limit below 1e-3, at least 200 bursts per point from 1 dB below the theoretical 1e-3 point to 1 dB above the limit, no record with status OK and more than 10% of its bits wrong, UW lock of BPSK at 6 dB at the right place (timestamp within a quarter symbol, payload the right way round) in 99% of bursts, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop
+   * - ``curves-short`` (longer run)
+     - every mode and rate with payloads of 16, 64 and 256 data symbols (no pilot block), Eb/N0 4 dB to 10 dB in 1 dB steps, 400 bursts per point, every failed burst classified
+     - no record with status OK and a wrong payload
    * - ``curves-quick`` (known issue)
      - the same runs on 80 bursts per point from 6 dB to 8.5 dB (9 dB for OQPSK) in 0.5 dB steps, 1,000 acquisition bursts per rate
      - the targets of ``curves`` except the bursts per point
@@ -148,7 +153,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - back stage against a behavioural model and symbol for symbol against the C model, frequency estimate against the truth, OQPSK half-symbol lock, timing stress
      - every mode and rate, offsets and ramp, timing and rate offset, phase 0 to 360 degrees, OQPSK at 45 degrees, phase step
    * - ``test-frame-sync``
-     - UW at four rotations and two OQPSK alignments, NO_UW, LOST by each pilot rule (a block one beat off either way, a half-symbol slip, a turned block between the thresholds), payload 257, a void job before the check, OK, Es/N0, retire before finish, one finish
+     - UW at four rotations and two OQPSK alignments, NO_UW, LOST by each pilot rule (a block one beat off either way, a half-symbol slip, a turned block between the thresholds), payload 257, a void job before the check, OK, Es/N0, retire before finish, one finish, the preamble tail test (a carrier instead of the preamble, 8 P = c), a void job while a UW candidate is held, a candidate taken at the limit, OQPSK candidates replaced across a job boundary and a job token, an equal c on the next symbol, one replacement at the limit, a payload of 1 with its Es/N0
      - every status
    * - ``test-record``
      - header and soft packing, tlast, back-pressure, completion order, two finishes
