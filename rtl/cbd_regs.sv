@@ -830,6 +830,10 @@ module cbd_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) seg_commit |-> commit_due_q)
   else $error("cbd_regs: segment commit with the active table's gate closed");
 
+  late_write_covered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) front_events_i.scan_late |-> tick_due_i)
+  else $error("cbd_regs: late-frame event with its counter and interrupt gates closed");
+
   snapshot_write_covered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_tick_i |-> tick_due_i)
   else $error("cbd_regs: frame tick with the snapshot gate closed");

@@ -180,10 +180,11 @@ module tb_cbd_regs;
   localparam bit GatesOpen = 1'b0;
 `endif
 
-  // In the top level a record event comes with its last word offered and a tick with the ring's
-  // due flag, so the bench drives the flop terms of the bank gates from the events themselves.
+  // In the top level a record event comes with its last word offered, and a tick or a late frame
+  // (which only a tick raises) with the ring's due flag, so the bench drives the flop terms of
+  // the bank gates from the events themselves.
   assign last_word = back_events.record || back_events.slip;
-  assign tick_due  = frame_tick;
+  assign tick_due  = frame_tick || front_events.scan_late;
 
   int     errors;
   int     checks;
