@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show (R1 to R10). A second reading of the plan against the requirements found four more (R11 to R14). Every case was fixed in the specification before or during unit design. Building and checking the units then showed further faults in the specification itself (D1 to D17), which were fixed the same way. Later changes of the loops, frame sync, detection rules and clock gating were reviewed in the same way before their RTL, each by one reviewer with only the requirements and the changed specification. Each row names the test or run that shows the case, and whether it is in the repository now.
+The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show (R1 to R10). A second reading of the plan against the requirements found four more (R11 to R14). Every case was fixed in the specification before or during unit design. Building and checking the units then showed further faults in the specification itself (D1 to D17), which were fixed the same way. Later changes of the loops, frame sync, detection rules, clock gating and the UW search were reviewed in the same way before their RTL, each by one reviewer with only the requirements and the changed specification. Each row names the test or run that shows the case, and whether it is in the repository now.
 
 Review of the plan
 ------------------
@@ -366,7 +366,7 @@ Two detection rules were changed before their RTL: the scanner floor is learned 
 Review of the split clock gating
 --------------------------------
 
-The split of the clock gating into unit domains and register banks (``architecture.rst``, Idle control) was reviewed before its RTL. Every finding below is fixed in the specification. The RTL is not built yet, so none of the tests named here exists.
+The split of the clock gating into unit domains and register banks (``architecture.rst``, Idle control) was reviewed before its RTL. Every finding below is fixed in the specification, and the RTL is built to it.
 
 .. list-table::
    :header-rows: 1
@@ -382,32 +382,32 @@ The split of the clock gating into unit domains and register banks (``architectu
      - ``token_q`` gated by its write with no hold multiplexer: in a run with the gates forced open it loads a new value while its valid waits, so the forced-open runs could never match the model.
      - high
      - Every bank keeps ``if (write) q <= d`` and its gate takes an enable that covers the write.
-     - ``test-top-capacity-open``, ``test-top-noise-open``, bank hold assertions
-     - no
+     - ``test-top-capacity-open``, ``test-top-noise-open``, ``test-top-banks-open-*``, bank hold assertions (``CBD_GATES_OPEN``)
+     - yes
    * - G2
      - A drop confirmed by the last peak of a frame sets the allocator's registered event as the allocator goes idle. No enable covered the event, so ``CNT_DROP`` counted in every cycle until the next frame.
      - high
      - Every counter and interrupt event is listed with its kind, every event register is in its unit's enable, and the scanner and allocator get active terms.
-     - quiet and clocked-channel assertions, counters in ``test-top-*``
-     - no
+     - ``alloc_quiet_a``, ``alloc_events_clocked_a``, counters in ``test-top-*`` (``test-top-drop`` counts one drop)
+     - yes
    * - G3
      - A registered front enable holds back the edge on which the scheduler sees its job taken, so the job is lost and the context hangs.
      - medium
      - A domain with a registered enable ANDs it into every ready it drives.
-     - ready-enabled assertion
-     - no
+     - none, because no domain enable is registered and no gate enable pin fails in ``synth``
+     - n/a
    * - G4
      - Gate enables followed ``m_axis_tready_i``, ``s_axis_tvalid_i`` and the APB inputs in the same cycle with no stated delay budget.
      - medium
      - Every such enable is replaced by a flop-only term, and the input delays are taken from the constraints.
-     - timing of the enable pins, ``test-regs``
-     - no
+     - ``test-top-wake``, ``release_clocked_a``, ``tick_clocked_a``, ``late_write_covered_a``, ``test-regs``, gate enable pins not among the failing endpoints of ``synth``
+     - yes
    * - G5
      - ``STATUS[0]`` lost its definition with the single gate.
      - low
      - Defined in ``interface.rst`` by the contexts between allocation and release.
      - ``test-regs``, ``test-top-*``
-     - no
+     - yes
    * - G6
      - A reset edge inside a gate latch's window can give a runt clock pulse while RAM controls fall.
      - low
@@ -418,8 +418,8 @@ The split of the clock gating into unit domains and register banks (``architectu
      - Two channel checks had the same name, and the matched-filter history, the two-port RAM's read port and the test enable were not named exactly.
      - low
      - Named channel table, RAM port rules and a tied test-enable net.
-     - assertion elaboration, ``test-sram-macros``
-     - no
+     - channel assertions in ``cbd_top``, ``gate_test_en``, ``test-sram-macros``
+     - yes
    * - G8
      - A counter read in the cycle of its event had no stated outcome.
      - low
@@ -427,7 +427,53 @@ The split of the clock gating into unit domains and register banks (``architectu
      - ``test-regs``
      - no
 
+Review of the UW search change
+------------------------------
+
+A preamble tail test (``8 P >= c`` over the 16 beats before the UW window, BPSK and QPSK) and a one-beat hold of a UW candidate were added to the UW search so that a lock one symbol off, on a carrier sidelobe, with the timing half a symbol off, or in the wrong OQPSK pairing ends as NO_UW instead of an OK record with a wrong payload when no pilot block follows. The change was reviewed before its RTL in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - U1
+     - OQPSK with the timing half a symbol off: the partial alignment-0 candidate falls on the last symbol of a job, and "the next beat" could be read as the job-end beat, so the full UW of alignment 1 one symbol later was never compared and the record left OK with a quarter of its bits wrong.
+     - high
+     - The held candidate waits for the next symbol beat of the same context. Job ends, tokens and other contexts' beats neither take nor replace it, and a void job or abort while a candidate is held ends the burst as OVERRUN without lock.
+     - ``test-frame-sync`` (void job while held, OQPSK replacements across a job), ``take_only_held_a``, ``held_before_lock_a``
+     - yes
+   * - U2
+     - Es/N0 was taken from the held window, but at the taking beat a history sized for the old rule had already dropped UW symbol 0 (clean BPSK, Sa of 8A instead of 32A).
+     - high
+     - The taking beat is not written to the Es/N0 ring, the Q replaced by the held beat's write is kept with the candidate for alignment 1, and the finish waits for the estimate.
+     - ``test-frame-sync`` (known Es/N0 in BPSK, OQPSK alignment 1 and a payload of 1), ``no_ring_write_at_take_a``, Es/N0 field in every ``test-top-*``
+     - yes
+   * - U3
+     - At or above the search limit a chain of replacements was bounded only by c, so a UW completing past the limit was found or not depending on an earlier candidate.
+     - medium
+     - At or above the limit a held candidate can be replaced once, and the replacement is taken on the next symbol beat.
+     - ``test-frame-sync`` (UW at the limit, one replacement at the limit), ``final_taken_a``, ``search_ends_a``
+     - yes
+   * - U4
+     - The 48-beat window and the held candidate had no place in the RAM table, and frame sync had no per-beat cycle figure.
+     - low
+     - Frame-sync state of 11 words of 64 bits per context in a 512 x 64 macro, and the cycles per beat in the budget.
+     - ``test-frame-sync`` cycle figures, ``synth``
+     - yes
+   * - U5
+     - The widths of c, P, 16 c and 10 M were not stated.
+     - low
+     - Widths given in the specification.
+     - ``held_corr_range_a``, ``tail_range_a``, ``test-frame-sync`` (full-scale QPSK)
+     - yes
+
 Risk
 ----
 
-``make power`` puts the empty band at 29.2% of the 32-burst load (25.0% at the nominal sample rate), against the 20% limit, with the gating built today. The split gating above is meant to bring it down.
+Short payloads still carry the main risk. With no pilot block after it, an error run that starts after a right UW lock leaves an OK record, and ``curves-short`` counts such records in QPSK and OQPSK (see the README's known issues). The tail test and the hold do not reach them.
