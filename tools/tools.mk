@@ -46,6 +46,9 @@ synth:
 # syn/pnr/pnr.mk gives PNR_UNITS, PNR_OUT and PNR_SDC, and runs the flow with PNR_OPENROAD_EXE.
 PNR_OPENROAD_EXE ?= /usr/local/bin/laypnr
 PNR_SYNTH_THREADS ?= 3
+# The correlator sums of the frame sync stay open in the equivalence check unless the unit is built
+# without the rewrites that are hardest to prove.
+PNR_PROVABLE_UNITS ?= cbd_frame_sync
 PNR_SRAM_LIBS = $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/*_$(SYNTH_CORNER).lib))
 
 # Each unit is synthesized alone, flat, with the stages that guide the equivalence check.
@@ -54,6 +57,7 @@ $(PNR_OUT)/%/synth/netlist.v: $(RTL_FILES) $(PNR_SDC) tools/unit_synth.tcl
 	mkdir -p $(@D)
 	gatesyn tools/unit_synth.tcl top=$* rtl_list=$(RTL_LIST) sdc=$(PNR_SDC) out=$(@D) \
 		stages=$(@D)/stages threads=$(PNR_SYNTH_THREADS) corner=$(SYNTH_CORNER) \
+		provable=$(if $(filter $*,$(PNR_PROVABLE_UNITS)),1,0) \
 		"defines=$(SYNTH_DEFINES)" > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 	mv $(@D)/$*.v $@
 

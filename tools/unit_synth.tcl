@@ -1,7 +1,7 @@
 # Synthesis of one unit by gatesyn for layout and the equivalence check.
-# Words: name=value pairs for top, rtl_list, defines, sdc, out, stages, threads and corner.
+# Words: name=value pairs for top, rtl_list, defines, sdc, out, stages, threads, corner and provable.
 
-array set opt {threads 1 defines {}}
+array set opt {threads 1 defines {} provable 0}
 foreach word $argv {
   set pair [split $word =]
   set opt([lindex $pair 0]) [join [lrange $pair 1 end] =]
@@ -56,7 +56,11 @@ read_sdc $opt(sdc)
 
 # BUILD AND REPORTS
 
-synthesize -stages $opt(stages)
+set build_options {}
+if {$opt(provable)} {
+  lappend build_options -provable
+}
+synthesize -stages $opt(stages) {*}$build_options
 report_results > $opt(out)/results.rpt
 report_cell_usage > $opt(out)/cells.rpt
 report_estimate > $opt(out)/estimate.rpt
