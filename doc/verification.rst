@@ -207,7 +207,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - the modes test at 4,800 baud and the moderate test (both rates) in the builds with ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``, against the model reset with the same options
      - ``BUILD`` value, segments written with QPSK modes read back as BPSK and take BPSK bursts, Es/N0 field zero
    * - ``mutants``
-     - planted faults from ``dv/mutants/table.tsv``, each run against its test on a copy, and the equivalence proofs of the rows that claim one (``mutant-proofs``, with the proof of m16 as a known issue)
+     - planted faults from ``dv/mutants/table.tsv``, each run against its test on a copy, and the equivalence proofs of the rows that claim one (``mutant-proofs``)
      - every row killed, proved equivalent or waived
    * - ``coverage``
      - every top-level test of the default build except ``test-top-random-start``, in a Verilator build with line and branch coverage and the cover points below
@@ -299,6 +299,10 @@ Every property is also a concurrent assertion at the end of ``cbd_scheduler`` or
      - ``nothing_lost_a``
 
 The faults were planted by hand in copies under ``build/`` and run with the bounded tasks of each harness and the unit test. The fixed-priority grant cannot starve a context on two contexts, because a granted context stays in flight for several cycles, so it was run on four. The early abort needs a sample to arrive in the one cycle where the context is one sample short of its abort point, which ``test-scheduler`` does not arrange, so that assertion is covered by the proof alone.
+
+The two planted faults with an equivalent disposition, m12 in the carrier loop and m16 in the allocator, are proved with EQY on the default build of their unit (``make mutant-proof-m12``, ``make mutant-proof-m16``). Each proof compares a snapshot of ``rtl/`` with a copy of it that carries the row, planted by ``formal/mutants/plant.py``.
+
+In the m16 proof both sides start from their own reset state, and the allocator reads the proofs' clock gate with ``clk_i`` and ``free_clk_i`` clocked alike. The row changes only the reset value of ``free_hit_q``, so ``free_hit_q`` and the state machine are kept out of the match points, and every partition that reads ``free_hit_q`` holds both copies of the state machine. The ``slow_hits`` partition is two copies of the same adders and compares. Induction left it open at the one-hour limit, so that partition skips induction and goes straight to the PDR strategy, which proves it in about a second.
 
 Coverage
 --------

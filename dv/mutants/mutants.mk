@@ -61,12 +61,7 @@ MUTANT_PROOFS := m12 m16
 
 .PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOFS))
 
-# The proof of m16 has not finished within the limit since the allocator's confirmation rule
-# changed (the slow_hits partition stays open), so it runs as a known issue.
-MUTANT_PROOFS_KNOWN := m16
-KNOWN_ISSUES += $(addprefix mutant-proof-,$(MUTANT_PROOFS_KNOWN))
-
-mutant-proofs: $(addprefix mutant-proof-,$(filter-out $(MUTANT_PROOFS_KNOWN),$(MUTANT_PROOFS)))
+mutant-proofs: $(addprefix mutant-proof-,$(MUTANT_PROOFS))
 
 $(addprefix mutant-proof-,$(MUTANT_PROOFS)): mutant-proof-%:
 	rm -rf $(MUTANT_PROOF_OUT)/$*
