@@ -140,6 +140,12 @@ COVERAGE_MINIMUM := 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.tsv
 COVERAGE_SOURCES := dv/tb/cbd_tb_cover.sv $(TB_SOURCES)
 
+# The test process is one C++ file of about 20 MB, which takes over half an hour to compile with
+# optimization and about four minutes without, so the fast files are built without it. The
+# testbench starts the reset synchronizer at one (see tb_cbd_top.sv), which Verilator reports as a
+# second driver of it.
+COVERAGE_VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -Wno-MULTIDRIVEN
+
 # The random start is not run here, because Verilator draws random initial values for the
 # testbench's own variables as well as for the block's.
 COVERAGE_TESTS := $(TB_TESTS)
@@ -152,6 +158,7 @@ $(COVERAGE_BUILD)/V$(TB_TOP): $(wildcard dv/channel/*.[ch] dv/model/*.[ch]) $(sh
 	@mkdir -p $(COVERAGE_OUT)
 	$(MAKE) --no-print-directory $(TB_OUT)/c/libcbd_tb.a
 	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -O2 -j $(COVERAGE_JOBS) \
+		$(COVERAGE_VERILATOR_FLAGS) \
 		--coverage-line --coverage-user +define+CBD_TB_COVER -Mdir $(COVERAGE_BUILD) \
 		--top-module $(TB_TOP) rtl/lint_waivers.vlt -f $(RTL_LIST) $(TB_INCLUDES) \
 		$(COVERAGE_SOURCES) $(abspath $(TB_OUT)/c/libcbd_tb.a) -LDFLAGS -lm > $(COVERAGE_OUT)/build.log 2>&1 \

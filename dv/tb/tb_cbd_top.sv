@@ -21,6 +21,13 @@ module tb_cbd_top;
 
   always #(ClockPeriod / 2) clk = !clk;
 
+`ifdef VERILATOR
+  // A two-state start leaves the reset synchronizer at zero, so its output never falls and the
+  // flops behind closed clock gates, which see no clock edge in reset, would keep zero instead of
+  // their reset values. Starting it at one gives the fall that the reset level gives in silicon.
+  initial u_dut.u_reset_sync.sync_q = 2'b11;
+`endif
+
   // The block leaves reset on the second rising edge after rst_n rises
   logic [1:0] out_of_reset_q = 2'b00;
   logic out_of_reset;
