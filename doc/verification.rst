@@ -309,6 +309,8 @@ Coverage
 
 ``make coverage`` builds the top-level testbench in Verilator with line and branch coverage and runs each top-level test of the default build as a make job of its own, so ``make -j`` runs them side by side. A run counts only when it exits with zero and prints the testbench's PASSED line, and a failed run fails the target. The runs are merged, and ``scripts/coverage_summary.py`` gives lines and branches of every RTL file and in total. The target fails below 90% of lines or of branches, on a coverage file line it does not parse, and when a cover point of ``dv/tb/cbd_tb_cover.sv`` is missing from the merged data. A line counts as hit when any block that holds it ran, over all instances of its module.
 
+The test process of the testbench is one C++ file of about 20 MB, so the build compiles the fast files without optimization. It then takes about four minutes, where the optimized build had not finished after half an hour. The unoptimized runs are slow: ``modes-4800`` took 348 s for 936,065 cycles, so the capacity tests take over an hour each, and ``make coverage`` is not part of CI. In Verilator the testbench starts the reset synchronizer at one. With a two-state start at zero its output never fell, and flops behind closed clock gates, which see no clock edge during reset, kept zero instead of their reset values.
+
 ``test-top-random-start`` is left out, because Verilator draws random initial values for the testbench's variables as well as for the block's, and that is not the test. The builds without QPSK or Es/N0 and the runs on the SRAM macro models are not the default build and are not run here.
 
 Exclusions are listed in ``dv/coverage_exclusions.tsv``, one region a line with its reason, and the summary gives the number of points each rule took. A region may hold only code that cannot run in a passing test of the default build.
