@@ -2,6 +2,8 @@
 
 Centralia-BDM is a 32-context burst PSK demodulator for the regenerative UHF payload of a LEO data-collection satellite. It scans a 76.8 ksps complex band for carrier tones, assigns each new burst to a context, runs every busy context through one shared, time-multiplexed pipeline with per-context state in SRAM, and sends each burst out as a record of header words and 4-bit soft symbols. It demodulates BPSK, QPSK and OQPSK at 2,400 and 4,800 baud. The RTL is hand-written SystemVerilog for IHP SG13G2 with one 64 MHz clock.
 
+Version 1.0 is not released. Every feature of the requirements is built, but short OQPSK and QPSK payloads can still leave a record with status OK and a wrong payload (see the known issues), and that is data corruption.
+
 ```
  s_axis -> sample ring (8192 x 24) -> band scanner -> peaks -> allocator -> init tokens
                 |   ^                                             |
@@ -10,7 +12,8 @@ Centralia-BDM is a 32-context burst PSK demodulator for the regenerative UHF pay
             scheduler -> jobs -> front -> back -> frame sync -> record unit -> m_axis
             pointers,          DDS mix    MF, Farrow  UW, pilots   record SRAM,
             overrun            dec-by-4   loops       Es/N0, end   header, release
- APB4 -> registers (segments, thresholds, gains, counters, interrupt)   idle control
+ APB4 -> registers (segments, thresholds, gains, counters, interrupt)
+ idle control: a clock gate per unit domain and per register bank
 ```
 
 ## Features
@@ -19,74 +22,99 @@ Centralia-BDM is a 32-context burst PSK demodulator for the regenerative UHF pay
 - 256-point FFT band scanner on one radix-2 butterfly with 300 Hz bins, 50% overlap, a four-frame moving sum, a per-bin noise floor with a bounded freeze, peak tests that hold 32 carriers 900 Hz apart, and three-point interpolation.
 - Allocator with a 48-entry tone table, confirmation of new tones over several frames, one drop per dropped burst, a four-entry band segment table with shadow and commit, and per-burst settings copied at allocation.
 - Shared pipeline of 64-sample jobs: DDS mixer, decimate-by-4, RRC matched filter, data-aided frequency and phase estimates, cubic Farrow interpolator, zero-crossing timing loop (first order until UW lock, second order after) and decision-directed carrier loop.
-- Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK) and a magnitude test, Es/N0, mid-rise 4-bit soft values, and pilot checks at three offsets and both OQPSK alignments that end a burst as LOST on a slip or a loss, so that every pilot block of an OK record was found in place.
+- Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK), a magnitude test, a preamble tail test (BPSK and QPSK) and a one-beat hold of the best candidate, Es/N0, mid-rise 4-bit soft values, and pilot checks that end a burst as LOST on a slip or a loss.
 - Records on AXI4-Stream with status OK, LOST, NO_UW or OVERRUN, APB4 registers, counters and a level interrupt.
+- Clock gating by activity: a gate for each unit domain, opened only while the unit holds or receives work, and a gate for each bank of rarely written flops (per-context scheduler state, DDS words, tone-table entries, register words and counters), with RAM enables only on access.
 - Build options for a BPSK-only payload (`CBD_NO_QPSK`) and without the Es/N0 estimator (`CBD_NO_ESN0`).
 
-The specification is in `doc/interface.rst` (ports, registers, record format) and `doc/architecture.rst` (units and arithmetic). The test plan is `doc/verification.rst` and the design review is `doc/design_review.rst`. This is not a release: the known issues below include misses of the BER, timing and power targets.
+The specification is in `doc/interface.rst` (ports, registers, record format) and `doc/architecture.rst` (units, arithmetic and clock gating). The test plan is `doc/verification.rst` and the design review is `doc/design_review.rst`.
 
 ## How to run
 
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make -j8 lint test elab
+make -j$(nproc) formal mutants lint test elab
 ```
 
-`lint` runs Verilator and slang on the four shipped builds, `test` runs the unit and top-level tests, the model checks, the formal proofs and the planted-fault runs on fixed seeds, and `elab` runs the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets. Tests listed as known issues run at the end of `make test` and are reported without failing it.
+`lint` runs Verilator and slang on the four shipped builds. `test` runs the unit and top-level tests, the model checks, the proofs and the planted-fault runs on fixed seeds. `elab` runs the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets. `formal` runs every proof and reachability run, and `mutants` plants each of the 30 table rows in a copy and runs its test or the equivalence proof of its row. `make coverage` runs every top-level test of the default build in a Verilator build and fails below 90% of RTL lines or branches, but it is not part of CI yet (see the known issues). Tests listed as known issues run at the end of `make test` and are reported without failing it.
 
-Longer runs have targets of their own. `make curves` runs the BER, acquisition and loop figures on the model (about 24 CPU minutes in six processes). `make synth` synthesizes the default build with the SRAM macros and times it at the slow corner. `make power` takes the netlist of `make synth` and the activity of two top-level tests and reports OpenSTA's power (about 15 minutes). `make coverage` builds the testbench under Verilator and reports line and branch coverage. The tools that run each step and their versions are listed in `tools/README.rst`.
+Longer runs have targets of their own:
+
+- `make curves` runs the BER, acquisition and loop figures on the model (about 24 CPU minutes), and `make curves-short` the short-payload figures (about 11 CPU minutes).
+- `make synth` synthesizes the default build with the SRAM macros and times it at the slow corner.
+- `make power` takes the netlist of `make synth` and the activity of two top-level tests and reports OpenSTA's power.
+- `make gatesim` runs two top-level tests on the netlist of `make synth`, without timing annotation.
+- `make pnr` synthesizes each unit alone, lays it out at the slow and fast corners and proves the routed netlist equal to the unit's RTL. `make eqcheck` runs only the proofs.
+
+The tools that run each step and their versions are listed in `tools/README.rst`.
+
+## Layout
+
+The default build synthesizes to about 221,000 cells, so it is laid out unit by unit from one flow configuration (`syn/pnr/config.mk`) and one set of unit constraints (`syn/cbd_unit.sdc`). Every unit is laid out at full size with its SRAM macros. The largest (back, about 61,000 cells after layout) takes about nine minutes, and a reduced configuration would not time the real paths. Fewer contexts shrink the allocator (39,200 to 26,800 cells at 16 contexts) but hardly change the front (47,800 to 42,300) or the back (53,900 to 53,700), whose per-context state is in SRAM. Unit ports get 30% of the period as their maximum input and output delay, and separate minimum delays. The reset synchronizer, the two top-level clock gates and the top level as a whole are not laid out.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| top-level records against the model | every word | 30 tests pass (23 in the default build, 4 in the reduced builds, 3 on the SRAM macro models), every record matched | `test-top-*` |
-| 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 493 samples (6.4 ms) | `test-top-capacity` |
-| BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.14 dB | `curves` |
+| clock | 64 MHz | 64 MHz (15.625 ns) in every timing figure below | `synth`, `pnr` |
+| top-level records against the model | every word | 39 tests pass (32 in the default build, 6 of them with every clock gate forced open, 4 in the reduced builds, 3 on the SRAM macro models), every record matched | `test-top-*` |
+| 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 434 samples (5.7 ms) | `test-top-capacity` |
+| BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.58 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.39 dB / 0.47 dB | `curves` |
 | BER loss at 1e-3 (last crossing), OQPSK 4,800 / 2,400 baud | 1.5 dB | above 1e-3 up to 9.5 dB (miss) | `curves` |
-| records with status OK and more than 10% of bits wrong | 0 | 0 in 5,320 bursts per BPSK and QPSK rate and 6,120 per OQPSK rate | `curves` |
-| UW lock of BPSK at 6 dB at the right place, 4,800 / 2,400 baud | 99% | 100.0% / 100.0% of 2,000 | `curves` |
+| records with status OK and more than 10% of bits wrong, BER and phase runs | 0 | 0 | `curves` |
+| records with status OK and a wrong payload, payloads of 16, 64 and 256 data symbols at 4 to 10 dB, 16,800 bursts per mode | 0 | BPSK 0, QPSK 4, OQPSK 102 (miss) | `curves-short` |
+| UW lock of BPSK at 6 dB at the right place, 4,800 / 2,400 baud | 99% | 100.0% / 100.0% of 2,000, none OK with a wrong payload | `curves` |
 | false sync on noise only, per scanner frame | 0.1% | 0 of 20,000 frames at each rate | `false-sync` |
 | frequency-estimate variance over the Cramér-Rao bound at 6 dB, 4,800 / 2,400 baud | 2 | 1.82 / 1.92 | `curves` |
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
-| setup slack at 64 MHz, slow corner, default build with SRAM macros | 0 | +0.32 ns by the synthesis tool's estimate of the layout, -2.49 ns in the netlist as written (114 endpoints, -83 ns in all) | `synth` |
-| cells, area and flops | none set | 219,584 cells, 7.77 mm2 (4.38 mm2 in 15 SRAM macros), 34,284 flops | `synth` |
-| empty band over the 32-burst load, typical corner | 20% | 29.2% (38.1 of 130.4 mW), 25.0% at the nominal sample rate (miss) | `power` |
+| setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.08 ns by the synthesis tool's estimate of the layout, -3.03 ns in the netlist as written (178 endpoints, -151 ns in all) | `synth` |
+| cells, area and flops, whole block | none set | 220,921 cells, 7.87 mm2 (4.44 mm2 in 15 SRAM macros), 34,784 flops | `synth` |
+| layout of the 9 units: routed nets, router DRC | all routed, 0 | PNR_ROUTED | `pnr` |
+| setup and hold slack of the 9 laid-out units, slow and fast corner | 0 | PNR_SLACK | `pnr` |
+| routed netlist of each unit equal to its RTL | proved | PNR_EQ | `pnr`, `eqcheck` |
+| synthesized netlist, modes test at 4,800 baud | every record word | GATESIM_MODES | `gatesim-modes-4800` |
+| netlist started from X, control outputs after reset | known in every cycle | GATESIM_X | `gatesim-x-start` |
+| empty band over the 32-burst load, typical corner | 20% | POWER_RATIO | `power` |
+| pipeline domains enabled with no context busy, noise test | 0 | 0 cycles (scanner frame control and engine open about 55% of the cycles at the test's sample rate) | `test-top-noise` |
+| RTL lines and branches over the top-level tests | 90% each | not measured on this RTL (see the known issues) | `coverage` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
 | record unit proof, 4 contexts | proved | order, whole records, release and no loss, bounded to 24 cycles | `formal-record` |
 | allocator ownership proof, 4 contexts | proved | k-induction passes at depth 6 | `formal-allocator` |
+| allocator reachability, 4 contexts | each cover reached | expiry at step 13, allocation at 52, release at 55 of depth 60, with the settings held | `formal-allocator-cover` |
+| 30 planted faults, drawn once across the units | each killed, proved equivalent or at most two waived | 26 killed, m12 and m16 proved equivalent (about 3 and 6 minutes), m05 and m30 waived | `mutants` |
 | front stage, cycles per 64-sample job | about 672 | 642 | `test-front` |
 | back stage, cycles per loop job, 4,800 / 2,400 baud | 688 / 640 | 679 / 631 (718 / 677 in three estimate jobs) | `test-back-4800`, `test-back-2400` |
+| frame sync, cycles per symbol step | about 78 (a 631-cycle job of 8 steps) | 10 a step on average and 31 at most, in jobs of four symbols (41 and 122 cycles) | `test-frame-sync` |
 | scanner, cycles per frame | 8,192 at 64 cycles per sample | 5,675 to 5,748 (6,562 with a stalled allocator) | `test-scanner-*` |
-| 30 planted faults, drawn once across the units | each killed, proved equivalent or at most two waived | 26 killed, 2 proved equivalent, 2 waived | `mutants`, `mutant-proofs` |
-
-RTL line and branch coverage was last measured before the loop, frame-sync and scheduler changes (96.5% of lines, 95.6% of branches) and has not been re-run on the current RTL. Layout, equivalence and gate-level simulation have not been run.
 
 ## Known issues
 
-- OQPSK misses the BER target at both rates. About one burst in a hundred ends as LOST at its first or second pilot block between 8 and 9.5 dB, so the BER stays near 5e-3 (`curves`). Most of them lock the UW in alignment 0 with the timing about half a symbol off, so Q is paired with the previous symbol, and the rest slide half a symbol or slip a quarter turn after lock. The pilot checks catch every such burst, so none leaves as OK. The loop and pilot changes of this build were the two attempts on this figure.
+- With payloads of 256 data symbols or fewer there is no pilot block, so an error run that starts after a right UW lock still ends as OK. `curves-short` counts 4 QPSK bursts (at 4 dB) and 102 OQPSK bursts of 16,800 each with status OK and a wrong payload. In OQPSK 71 of them are slips after a right lock, mostly in alignment 1, 16 are locks with the rails swapped at a quarter-symbol timing error, which the UW cannot tell apart, and one is a wrong position. The pilot checks also cannot see a slip late in a pilot block or after the last one. Such a record is data corruption, and it holds back the release. The tail test and the one-beat hold took BPSK from 3 to 0 and OQPSK from 165 to 102.
+- OQPSK misses the BER target at both rates. About one burst in a hundred ends as LOST at its first or second pilot block between 8 and 9.5 dB, so the BER stays near 5e-3 (`curves`). Most of them lock with the timing about half a symbol off, and the rest slide half a symbol or slip a quarter turn after lock. The loop and pilot changes of an earlier build were the two attempts on this figure.
 - `curves-quick` fails on the OQPSK BER at 4,800 baud in the same way.
-- A payload of 256 data symbols or fewer has no pilot block, so a UW lock one beat off still ends as OK with a wrong payload. The pilot check also cannot see a slip late in a pilot block or after the last block, so an OK record vouches for its pilot blocks, not for the data after the last one. Such a record is data corruption, and it blocks a release.
-- An OQPSK burst whose loops settled half a symbol off can have its UW taken one beat early in the other alignment (correlation 110 to 120 against a threshold of 120), and it ends as LOST at its first pilot block (`test-frame-sync`).
+- The preamble tail test turns away a right BPSK lock whose timing is still pulling in. Two BPSK bursts at 2,400 baud ended as NO_UW in `curves`, which moved that rate's loss at 1e-3 from 0.14 dB to 0.58 dB. OQPSK has no tail test, because its preamble alternates on one rail only and the test turned away more right locks than wrong ones.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
 - With 32 bursts at 4,800 baud whose starts spread over six frames, 192 of 201 model runs give one record per burst (`model-capacity-spread`). In the other runs a carrier is seen in 9 frames, one short of C, and then hidden by its neighbours' preamble lines, so it gets neither a record nor a drop. All 32 are allocated when they start within three frames (`test-top-capacity-close`, `model-capacity-close`).
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
 - At Eb/N0 of 20 dB a 4,800-baud burst's lower preamble line, followed by its UW and data spectrum, gave 10 sightings and a second detection in 3 of 10 filler sequences of `model-line-segment`. With free contexts that is a stray record with status NO_UW.
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
-- The netlist as written misses 64 MHz at the slow corner on 114 endpoints (`synth`): the back's shared multipliers (-2.49 ns, best -1.98 ns in five attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the ring's sample count from `s_axis_tvalid_i` (-2.23 ns), the scanner's window product and bin-pass multipliers (-1.72 ns), the scheduler's token (-0.57 ns), the Es/N0 squarer (-0.30 ns) and the front's request count (-0.11 ns). The tool's estimate of the layout meets the clock with 0.32 ns to spare. Layout has not been run.
+- The netlist as written misses 64 MHz at the slow corner on 178 endpoints (`synth`): the back's shared multipliers (-3.03 ns, best -1.98 ns in five attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products and shared FFT multiplier (-1.86 ns, two attempts), the allocator's start sample after the 48-way entry selection (-1.05 ns, one attempt) and the scheduler's issue borrow chain from the ring count (-0.92 ns, two attempts). These figures move by up to 2 ns between runs in units that did not change. The tool's estimate of the layout meets the clock, and every unit meets it after layout at both corners (`pnr`).
+- Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
+- The frame sync is synthesized for its layout in the synthesis tool's provable mode, because without it the proof of the routed unit ran out of its hour with 90 compare points open on the correlator sums. That mode costs the unit about 16% in cells and 3.4 ns of setup slack at the slow corner, and it does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672.
-- The empty band draws 29.2% of the 32-burst load (`power`). The allocator's tone table (23.2 mW with the rest of the allocator) and the register file (6.5 mW) run on the free-running clock, and the scanner works about half of the time at the noise test's sample rate. The split clock gating in `architecture.rst` (Idle control) was reviewed and is not built yet.
 - Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
-- The elaboration check warns of registers on a gated clock that read registers of the same edge (scanner, allocator, scheduler and record unit). These have not been looked into.
+- The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one.
+- Flop RAM rows are gated only in arrays of 4,096 bits or less, and the bank hold checks are compiled only in the runs with the gates forced open (`test-top-banks-open-*`). The proofs use a clock gate that passes every edge, so they cover the hold multiplexers but not the gate enables. The cover points of the gating in `cbd_top` are counted only in the coverage build.
 - The allocator takes a frame's settings when it handles that frame's marker. That is the snapshot of the frame's tick only at or below the guaranteed scanner rate.
-- The record unit's proof is bounded to 24 cycles, not inductive. `test-scheduler` never reaches the one-cycle early-abort window, so that assertion is covered by the proof only.
+- The record unit's proof is bounded to 24 cycles, not inductive. `test-scheduler` never reaches the one-cycle early-abort window, so that assertion is covered by the proof only. The allocator's cover run holds its settings fixed and places peaks on three tones.
 - In the builds without QPSK or Es/N0 the top-level tests are the modes test at 4,800 baud and the moderate test only (`test-top-no-qpsk-*`, `test-top-no-esn0-*`).
 - A pilot check waits for the next symbol beat, so a burst whose pilot block ends in the last job before the input stops stays busy until more samples arrive.
-- Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved. The equivalence proofs of m12 and m16 run outside `make test` (`mutant-proofs`), and the proof of m16 has not been re-run since the allocator's confirmation rule changed.
-- The allocator's cover run (`formal-allocator-cover`, outside `make test`) needs a depth of 60 since an allocation takes ten frames with a sighting, and it has not been run to that depth.
-- The new top-level tests have not been run in the Verilator build.
+- Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
+- The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
+- Line and branch coverage has not been measured on this RTL, and `coverage` is not in CI. The Verilator build of the testbench now builds in about four minutes (its 20 MB test process file is compiled without optimization, where it took over half an hour with it) and passes `modes-4800` with the same record digest as the simulator, but that test took 348 s for 936,065 cycles, so the capacity test alone would take over an hour. The two-state start also left the reset synchronizer at zero, so flops behind closed clock gates kept zero through reset, and the testbench now starts that synchronizer at one in Verilator runs. `test-top-random-start` is not part of the coverage runs, because Verilator's random initial values also reach the testbench's own variables.
+- CI has not been timed on a two-core machine.
 
 The tools are described in `tools/README.rst`.
