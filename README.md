@@ -58,7 +58,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | clock | 64 MHz | 64 MHz (15.625 ns) in every timing figure below | `synth`, `pnr` |
-| top-level records against the model | every word | 39 tests pass (32 in the default build, 6 of them with every clock gate forced open, 4 in the reduced builds, 3 on the SRAM macro models), every record matched | `test-top-*` |
+| top-level records against the model | every word | 38 tests of `make test` pass (32 in the default build, 6 of them with every clock gate forced open, 4 in the reduced builds, 2 on the SRAM macro models), every record matched | `test-top-*` |
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 434 samples (5.7 ms) | `test-top-capacity` |
 | BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.58 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.39 dB / 0.47 dB | `curves` |
@@ -71,12 +71,12 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
 | setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.08 ns by the synthesis tool's estimate of the layout, -3.03 ns in the netlist as written (178 endpoints, -151 ns in all) | `synth` |
 | cells, area and flops, whole block | none set | 220,921 cells, 7.87 mm2 (4.44 mm2 in 15 SRAM macros), 34,784 flops | `synth` |
-| layout of the 9 units: routed nets, router DRC | all routed, 0 | PNR_ROUTED | `pnr` |
-| setup and hold slack of the 9 laid-out units, slow and fast corner | 0 | PNR_SLACK | `pnr` |
-| routed netlist of each unit equal to its RTL | proved | PNR_EQ | `pnr`, `eqcheck` |
-| synthesized netlist, modes test at 4,800 baud | every record word | GATESIM_MODES | `gatesim-modes-4800` |
-| netlist started from X, control outputs after reset | known in every cycle | GATESIM_X | `gatesim-x-start` |
-| empty band over the 32-burst load, typical corner | 20% | POWER_RATIO | `power` |
+| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (256,636 cells, 3.68 mm2 of cells and 4.44 mm2 of macros in all) | `pnr` |
+| setup and hold slack of the 9 laid-out units, slow and fast corner | 0 | worst setup +1.13 ns (ring, slow corner), worst hold +0.027 ns (scanner, fast corner) | `pnr` |
+| routed netlist of each unit equal to its RTL | proved | 7 of 9 proved (ring, register file, record unit, scheduler, allocator, front, back), frame sync undecided, scanner not decided by the end of this session | `pnr`, `eqcheck` |
+| synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
+| netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
+| empty band over the 32-burst load, typical corner | 20% | not measured with the register banks, because the load run on the macro models did not finish. With the unit domains alone, before the banks: 27.2% (14.2 of 52.1 mW), 14.7% at the nominal sample rate (miss) | `power` |
 | pipeline domains enabled with no context busy, noise test | 0 | 0 cycles (scanner frame control and engine open about 55% of the cycles at the test's sample rate) | `test-top-noise` |
 | RTL lines and branches over the top-level tests | 90% each | not measured on this RTL (see the known issues) | `coverage` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
@@ -102,9 +102,11 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
 - The netlist as written misses 64 MHz at the slow corner on 178 endpoints (`synth`): the back's shared multipliers (-3.03 ns, best -1.98 ns in five attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products and shared FFT multiplier (-1.86 ns, two attempts), the allocator's start sample after the 48-way entry selection (-1.05 ns, one attempt) and the scheduler's issue borrow chain from the ring count (-0.92 ns, two attempts). These figures move by up to 2 ns between runs in units that did not change. The tool's estimate of the layout meets the clock, and every unit meets it after layout at both corners (`pnr`).
+- The equivalence proof of the routed frame sync ends undecided (exit 2), with no relation found between its registers, and the scanner's proof had not ended when this build was recorded. The other seven routed units are proved equal to their RTL, with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker.
 - Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
 - The frame sync is synthesized for its layout in the synthesis tool's provable mode, because without it the proof of the routed unit ran out of its hour with 90 compare points open on the correlator sums. That mode costs the unit about 16% in cells and 3.4 ns of setup slack at the slow corner, and it does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672.
+- The empty-band power of the full gating (unit domains and register banks) has not been measured: the capacity run on the macro models, which gives the load activity, did not finish in a loaded session. The figure in the table is from the unit domains alone, where the register file (6.5 mW) and the scanner (7.2 mW, working about half of the time at the noise test's sample rate) drew almost all of the empty band. The register banks take the register file off the free-running clock.
 - Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
 - The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one.
 - Flop RAM rows are gated only in arrays of 4,096 bits or less, and the bank hold checks are compiled only in the runs with the gates forced open (`test-top-banks-open-*`). The proofs use a clock gate that passes every edge, so they cover the hold multiplexers but not the gate enables. The cover points of the gating in `cbd_top` are counted only in the coverage build.
@@ -115,6 +117,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
 - Line and branch coverage has not been measured on this RTL, and `coverage` is not in CI. The Verilator build of the testbench now builds in about four minutes (its 20 MB test process file is compiled without optimization, where it took over half an hour with it) and passes `modes-4800` with the same record digest as the simulator, but that test took 348 s for 936,065 cycles, so the capacity test alone would take over an hour. The two-state start also left the reset synchronizer at zero, so flops behind closed clock gates kept zero through reset, and the testbench now starts that synchronizer at one in Verilator runs. `test-top-random-start` is not part of the coverage runs, because Verilator's random initial values also reach the testbench's own variables.
+- `test-top-macros-capacity` (the capacity test on the PDK's SRAM macro and clock-gate cell models) runs outside `make test`, because with a gate cell on every register bank it did not finish within 55 minutes on a loaded machine. It has not been run to its end on this RTL.
 - CI has not been timed on a two-core machine.
 
 The tools are described in `tools/README.rst`.
