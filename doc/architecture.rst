@@ -539,12 +539,12 @@ Idle control
 
 The unit domains, the register banks, the RAM enables, the wake-up terms and the assertions below are built. ``cbd_idle_ctrl`` holds the gates of the ``sched``, ``front``, ``back``, ``sync``, ``record`` and ``alloc`` domains, and the scanner holds the gates of ``scan`` and ``engine``. Every bank has its own gate fed from ``clk_i`` (the units on a domain clock take it as ``free_clk_i``), and ``cbd_top`` drives ``test_en_i`` of every gate from ``gate_test_en``. The ring runs on ``clk_i``.
 
-With the unit domains ``make power`` puts the empty band at 27.2% of the 32-burst load (14.2 mW against 52.1 mW at the typical corner), where the limit is 20%. The gating lowered both figures, from 38.1 mW and 130.4 mW with the single pipeline gate, because the allocator and the job pipeline now run only on their own work in the load as well. Two units draw nearly all of the empty band:
+With the unit domains alone, before the register banks were gated, ``make power`` put the empty band at 27.2% of the 32-burst load (14.2 mW against 52.1 mW at the typical corner), where the limit is 20%. The gating lowered both figures, from 38.1 mW and 130.4 mW with the single pipeline gate, because the allocator and the job pipeline now run only on their own work in the load as well. Two units drew nearly all of the empty band:
 
-- the register file (6.5 mW), which runs on ``clk_i`` until its banks are gated;
+- the register file (6.5 mW), which ran on ``clk_i`` until its banks were gated;
 - the scanner (7.2 mW), because the noise test runs near the scanner rate, where the engine works about half of the time.
 
-At the nominal rate the scanner draws 0.7 mW and the empty band 14.7% of the load.
+At the nominal rate the scanner drew 0.7 mW and the empty band 14.7% of the load. The figure with the register banks has not been measured yet.
 
 A single burst at the live edge needs one job of about 700 cycles every 64 samples, that is every 53,333 cycles at the nominal rate, and the scanner works about 5,700 of every 106,667 cycles. We therefore gate each unit by its own work and each register bank by its own writes, not the whole pipeline by the busy set.
 
