@@ -12,10 +12,10 @@ RTL_FILES := $(shell grep -v '^\s*\(#\|//\|$$\)' $(RTL_LIST))
 PNR_FLOW_FILES := $(PNR_CONFIG) syn/pnr/layout.sdc syn/pnr/pdn.tcl syn/pnr/final_report.tcl $(PNR_SDC)
 pnr_results = $(PNR_OUT)/$(1)/flow/results/ihp-sg13g2/$(1)/base
 
-.PHONY: pnr pnr-units eqcheck $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eqcheck-,$(PNR_UNITS))
+.PHONY: pnr pnr-units equivalence $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equivalence-,$(PNR_UNITS))
 
 # One layout at a time, to keep within the memory the machine shares
-.NOTPARALLEL: pnr-units eqcheck
+.NOTPARALLEL: pnr-units equivalence
 
 # Unit netlists stay after the run, since the layout reads them, and a missing one is not built
 # again while its layout is newer than the sources.
@@ -36,10 +36,10 @@ $(PNR_OUT)/%/flow/routed.v: $(PNR_OUT)/%/synth/netlist.v $(PNR_FLOW_FILES)
 	cp $(call pnr_results,$*)/6_final.v $@
 
 $(foreach unit,$(PNR_UNITS),$(eval pnr-$(unit): $(PNR_OUT)/$(unit)/flow/routed.v))
-$(foreach unit,$(PNR_UNITS),$(eval eqcheck-$(unit): $(PNR_OUT)/$(unit)/eq/equivalent))
+$(foreach unit,$(PNR_UNITS),$(eval equivalence-$(unit): $(PNR_OUT)/$(unit)/eq/equivalent))
 
 # Equivalence of each routed netlist with its RTL, on the layouts of make pnr
-eqcheck: $(foreach unit,$(PNR_UNITS),$(PNR_OUT)/$(unit)/eq/equivalent)
+equivalence: $(foreach unit,$(PNR_UNITS),$(PNR_OUT)/$(unit)/eq/equivalent)
 
 # Every layout comes first, since an equivalence check can take up to its budget of an hour.
 pnr-units: $(foreach unit,$(PNR_UNITS),$(PNR_OUT)/$(unit)/flow/routed.v) \

@@ -45,7 +45,7 @@ Longer runs have targets of their own:
 - `make synth` synthesizes the default build with the SRAM macros and times it at the slow corner.
 - `make power` takes the netlist of `make synth` and the activity of two top-level tests and reports OpenSTA's power.
 - `make gatesim` runs two top-level tests on the netlist of `make synth`, without timing annotation.
-- `make pnr` synthesizes each unit alone, lays it out at the slow and fast corners and proves the routed netlist equal to the unit's RTL. `make eqcheck` runs only the proofs.
+- `make pnr` synthesizes each unit alone, lays it out at the slow and fast corners and proves the routed netlist equal to the unit's RTL. `make equivalence` runs only the proofs.
 
 The tools that run each step and their versions are listed in `tools/README.rst`.
 
@@ -73,7 +73,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | cells, area and flops, whole block | none set | 220,921 cells, 7.87 mm2 (4.44 mm2 in 15 SRAM macros), 34,784 flops | `synth` |
 | layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (256,636 cells, 3.68 mm2 of cells and 4.44 mm2 of macros in all) | `pnr` |
 | setup and hold slack of the 9 laid-out units, slow and fast corner | 0 | worst setup +1.13 ns (ring, slow corner), worst hold +0.027 ns (scanner, fast corner) | `pnr` |
-| routed netlist of each unit equal to its RTL | proved | 7 of 9 proved (ring, register file, record unit, scheduler, allocator, front, back), frame sync undecided, scanner not decided by the end of this session | `pnr`, `eqcheck` |
+| routed netlist of each unit equal to its RTL | proved | 7 of 9 proved (ring, register file, record unit, scheduler, allocator, front, back), frame sync undecided, scanner not decided by the end of this session | `pnr`, `equivalence` |
 | synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
 | empty band over the 32-burst load, typical corner | 20% | not measured with the register banks, because the load run on the macro models did not finish. With the unit domains alone, before the banks: 27.2% (14.2 of 52.1 mW), 14.7% at the nominal sample rate (miss) | `power` |
