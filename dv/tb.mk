@@ -94,11 +94,11 @@ endef
 
 $(foreach test,$(TB_MACRO_TESTS),$(eval $(call tb_macro_rule,$(test))))
 
-# With a clock gate cell on every register bank, the capacity run on the macro models did not finish
-# within 55 minutes on a loaded machine, so it runs on its own and not in make test.
-TB_MACRO_LONG_TESTS := capacity
-
-TESTS += $(addprefix test-top-macros-,$(filter-out $(TB_MACRO_LONG_TESTS),$(TB_MACRO_TESTS)))
+# With a clock gate cell on every register bank the runs on the macro models became the longest in
+# make test (about half an hour for the modes test at 4,800 baud and well over an hour for the
+# capacity test), so they run as test-macros, outside make test.
+.PHONY: test-macros
+test-macros: $(addprefix test-top-macros-,$(TB_MACRO_TESTS))
 
 .PHONY: tb-dut tb-verilator tb-verilator-run
 

@@ -58,7 +58,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | clock | 64 MHz | 64 MHz (15.625 ns) in every timing figure below | `synth`, `pnr` |
-| top-level records against the model | every word | 38 tests of `make test` pass (32 in the default build, 6 of them with every clock gate forced open, 4 in the reduced builds, 2 on the SRAM macro models), every record matched | `test-top-*` |
+| top-level records against the model | every word | 36 tests of `make test` pass (32 in the default build, 6 of them with every clock gate forced open, and 4 in the reduced builds), every record matched. On the SRAM macro models the modes test at 4,800 baud passed in a full run of this build | `test-top-*`, `test-macros` |
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 434 samples (5.7 ms) | `test-top-capacity` |
 | BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.58 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.39 dB / 0.47 dB | `curves` |
@@ -117,7 +117,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
 - Line and branch coverage has not been measured on this RTL, and `coverage` is not in CI. The Verilator build of the testbench now builds in about four minutes (its 20 MB test process file is compiled without optimization, where it took over half an hour with it) and passes `modes-4800` with the same record digest as the simulator, but that test took 348 s for 936,065 cycles, so the capacity test alone would take over an hour. The two-state start also left the reset synchronizer at zero, so flops behind closed clock gates kept zero through reset, and the testbench now starts that synchronizer at one in Verilator runs. `test-top-random-start` is not part of the coverage runs, because Verilator's random initial values also reach the testbench's own variables.
-- `test-top-macros-capacity` (the capacity test on the PDK's SRAM macro and clock-gate cell models) runs outside `make test`, because with a gate cell on every register bank it did not finish within 55 minutes on a loaded machine. It has not been run to its end on this RTL.
+- The top-level tests on the PDK's SRAM macro and clock-gate cell models (`test-top-macros-modes-4800`, `-modes-2400` and `-capacity`) run as `make test-macros`, outside `make test` and CI. With a gate cell on every register bank they became the longest runs, about half an hour for the modes test at 4,800 baud and well over an hour for the capacity test. The modes tests passed in a full run of this build, and the capacity test has not been run to its end on this RTL.
 - CI has not been timed on a two-core machine.
 
 The tools are described in `tools/README.rst`.
