@@ -58,7 +58,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | clock | 64 MHz | 64 MHz (15.625 ns) in every timing figure below | `synth`, `pnr` |
-| top-level records against the model | every word | 36 tests of `make test` pass (32 in the default build, 6 of them with every clock gate forced open, and 4 in the reduced builds), every record matched. On the SRAM macro models the modes test at 4,800 baud passed in a full run of this build | `test-top-*`, `test-macros` |
+| top-level records against the model | every word | 36 tests of `make test` pass (32 in the default build, 6 of them with every clock gate forced open, and 4 in the reduced builds), every record matched. On the SRAM macro models the modes tests at 4,800 and 2,400 baud passed in a full run of this build | `test-top-*`, `test-macros` |
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 434 samples (5.7 ms) | `test-top-capacity` |
 | BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.58 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.39 dB / 0.47 dB | `curves` |
