@@ -113,7 +113,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``curves-short`` (longer run)
      - every mode and rate with payloads of 16, 64 and 256 data symbols (no pilot block), Eb/N0 4 dB to 10 dB in 1 dB steps, 400 bursts per point, every failed burst classified
      - no record with status OK and a wrong payload
-   * - ``curves-quick`` (known issue)
+   * - ``curves-quick``
      - the same runs on 80 bursts per point from 6 dB to 8.5 dB (9 dB for OQPSK) in 0.5 dB steps, 1,000 acquisition bursts per rate
      - the targets of ``curves`` except the bursts per point
    * - ``test-ring-*``

@@ -13,8 +13,7 @@ CURVES_MODEL := $(addprefix $(MODEL_DEMOD_OUT)/,cbd_model.o cbd_model_scan.o cbd
 .PHONY: model-decode model-decode-oqpsk-timing model-decode-oqpsk-half-symbol curves-quick curves curves-short
 
 TESTS += model-decode model-decode-oqpsk-timing model-decode-oqpsk-half-symbol
-# Bursts fail whole above the BER crossing in every mode but QPSK, and OQPSK phase variance sits at the 1.5 limit
-KNOWN_ISSUES += curves-quick
+TESTS += curves-quick
 
 # BUILD
 

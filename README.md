@@ -93,7 +93,6 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 
 - With payloads of 256 data symbols or fewer there is no pilot block, so an error run that starts after a right UW lock still ends as OK. `curves-short` counts 4 QPSK bursts (at 4 dB) and 102 OQPSK bursts of 16,800 each with status OK and a wrong payload. In OQPSK 71 of them are slips after a right lock, mostly in alignment 1, 16 are locks with the rails swapped at a quarter-symbol timing error, which the UW cannot tell apart, and one is a wrong position. The pilot checks also cannot see a slip late in a pilot block or after the last one. Such a record is data corruption, and it holds back the release. The tail test and the one-beat hold took BPSK from 3 to 0 and OQPSK from 165 to 102.
 - OQPSK misses the BER target at both rates. About one burst in a hundred ends as LOST at its first or second pilot block between 8 and 9.5 dB, so the BER stays near 5e-3 (`curves`). Most of them lock with the timing about half a symbol off, and the rest slide half a symbol or slip a quarter turn after lock. The loop and pilot changes of an earlier build were the two attempts on this figure.
-- `curves-quick` fails on the OQPSK BER at 4,800 baud in the same way.
 - The preamble tail test turns away a right BPSK lock whose timing is still pulling in. Two BPSK bursts at 2,400 baud ended as NO_UW in `curves`, which moved that rate's loss at 1e-3 from 0.14 dB to 0.58 dB. OQPSK has no tail test, because its preamble alternates on one rail only and the test turned away more right locks than wrong ones.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
 - With 32 bursts at 4,800 baud whose starts spread over six frames, 192 of 201 model runs give one record per burst (`model-capacity-spread`). In the other runs a carrier is seen in 9 frames, one short of C, and then hidden by its neighbours' preamble lines, so it gets neither a record nor a drop. All 32 are allocated when they start within three frames (`test-top-capacity-close`, `model-capacity-close`).
