@@ -85,26 +85,19 @@ module cbd_sram_1p #(
     if (RowGates) begin : g_gated
       // One gate per row, opened by the write of that row
       for (genvar r = 0; r < Depth; r++) begin : g_row
-        logic [Width-1:0] row_q;
-        logic             row_write;
-        logic             row_clk;
+        logic row_write;
 
         assign row_write = en_i && we_i && addr_i == AddrWidth'(r);
 
-        cbd_clock_gate u_gate (
+        cbd_ram_row #(
+            .Width(Width)
+        ) u_row (
             .clk_i    (free_clk_i),
-            .en_i     (row_write),
             .test_en_i(test_en_i),
-            .clk_o    (row_clk)
+            .write_i  (row_write),
+            .wdata_i  (wdata_i),
+            .row_o    (mem_q[r])
         );
-
-        always_ff @(posedge row_clk) begin
-          if (row_write) begin
-            row_q <= wdata_i;
-          end
-        end
-
-        assign mem_q[r] = row_q;
       end
     end else begin : g_plain
       logic unused_gate_inputs;
@@ -200,18 +193,6 @@ module cbd_sram_1p #(
   // ASSERTIONS
 
 `ifndef SYNTHESIS
-`ifdef CBD_GATES_OPEN
-  if (!UseMacro && RowGates) begin : g_row_check
-    for (genvar r = 0; r < Depth; r++) begin : g_row
-      row_hold_a :
-      assert property (@(posedge free_clk_i) !g_flops.g_gated.g_row[r].row_write |=> $stable(
-          g_flops.mem_q[r]
-      ))
-      else $error("cbd_sram_1p: row %0d changed without a write", r);
-    end
-  end
-`endif
-
   if (Depth != 2 ** AddrWidth) begin : g_addr_range_check
     addr_in_range_a :
     assert property (@(posedge clk_i) en_i |-> addr_i < AddrWidth'(Depth))

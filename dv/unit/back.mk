@@ -26,8 +26,8 @@ test-back-no-qpsk:
 # The RAMs start from random contents instead of unknowns
 test-back-random-ram:
 	@mkdir -p $(BACK_OUT)
-	$(SIM_RUN) $(call sim_random_start,cbd_sram_1p) -f $(BACK_FILES) --top tb_cbd_back +rate2400 \
-		| tee $(BACK_OUT)/$@.log
+	$(SIM_RUN) $(call sim_random_start,cbd_sram_1p cbd_ram_row) -f $(BACK_FILES) --top tb_cbd_back \
+		+rate2400 | tee $(BACK_OUT)/$@.log
 
 # Timing gains far above the register values drive tau both ways
 test-back-timing-stress:

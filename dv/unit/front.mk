@@ -8,7 +8,7 @@ FRONT_FILES = dv/unit/front/front.f
 test-front:
 	mkdir -p $(FRONT_BUILD)
 	$(SIM_RUN) -f $(FRONT_FILES) --top tb_cbd_front | tee $(FRONT_BUILD)/test-front.log
-	$(SIM_RUN) $(call sim_random_start,cbd_sram_2p) -f $(FRONT_FILES) --top tb_cbd_front \
+	$(SIM_RUN) $(call sim_random_start,cbd_sram_2p cbd_ram_row) -f $(FRONT_FILES) --top tb_cbd_front \
 		| tee $(FRONT_BUILD)/test-front-random.log
 
 test-front-macros:

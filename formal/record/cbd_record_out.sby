@@ -16,13 +16,14 @@ cover: depth 28
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS cbd_pkg.sv cbd_clock_gate.sv cbd_sram_2p.sv cbd_sram_1p.sv cbd_record_out.sv cbd_record_out_formal.sv --top cbd_record_out_formal
+read_slang -DSYNTHESIS cbd_pkg.sv cbd_clock_gate.sv cbd_ram_row.sv cbd_sram_2p.sv cbd_sram_1p.sv cbd_record_out.sv cbd_record_out_formal.sv --top cbd_record_out_formal
 prep -top cbd_record_out_formal
 
 [files]
 formal/cbd_formal_reset.svh
 rtl/cbd_pkg.sv
 formal/cbd_clock_gate.sv
+rtl/cbd_ram_row.sv
 rtl/cbd_sram_2p.sv
 formal/record/cbd_sram_1p.sv
 rtl/cbd_record_out.sv

@@ -1,5 +1,6 @@
 rtl/cbd_pkg.sv
 rtl/cbd_tables_pkg.sv
+rtl/cbd_ram_row.sv
 rtl/cbd_sram_2p.sv
 rtl/cbd_clock_gate.sv
 rtl/cbd_scheduler.sv
