@@ -474,6 +474,8 @@ module cbd_regs #(
   logic [NumSegments-1:0][2:0] shadow_enable;
 
   for (genvar n = 0; n < NumSegments; n++) begin : g_shadow
+    logic [1:0][ToneW-1:0] edges;  // low, then high
+
     for (genvar f = 0; f < 3; f++) begin : g_field
       localparam logic [WordW-1:0] FieldAddr = AddrSegments + WordW'(4 * n + f);
 
@@ -490,30 +492,18 @@ module cbd_regs #(
           .clk_o    (field_clk)
       );
 
-      if (f == 0) begin : g_low
-        logic signed [ToneW-1:0] low_q;
+      if (f < 2) begin : g_edge
+        logic signed [ToneW-1:0] edge_q;
 
         always_ff @(posedge field_clk or negedge rst_ni) begin
           if (!rst_ni) begin
-            low_q <= '0;
+            edge_q <= '0;
           end else if (shadow_write[n][f]) begin
-            low_q <= wdata_edge;
+            edge_q <= wdata_edge;
           end
         end
 
-        assign shadow_q[n].low = low_q;
-      end else if (f == 1) begin : g_high
-        logic signed [ToneW-1:0] high_q;
-
-        always_ff @(posedge field_clk or negedge rst_ni) begin
-          if (!rst_ni) begin
-            high_q <= '0;
-          end else if (shadow_write[n][f]) begin
-            high_q <= wdata_edge;
-          end
-        end
-
-        assign shadow_q[n].high = high_q;
+        assign edges[f] = edge_q;
       end else begin : g_config
         logic                          enable_q;
         cbd_pkg::mode_e                mode_q;
@@ -540,6 +530,9 @@ module cbd_regs #(
         assign shadow_q[n].payload_len = payload_len_q;
       end
     end
+
+    assign shadow_q[n].low  = edges[0];
+    assign shadow_q[n].high = edges[1];
   end
 
   // Active segment table
@@ -632,10 +625,13 @@ module cbd_regs #(
 
   // A clear in the same cycle as an event wins. Counters of single events form their next value
   // ahead of the event, which only selects it, because record events arrive late in the cycle.
-  // The record counters take the last record word as their gate enable, because the record event
-  // follows m_axis_tready_i in the same cycle.
+  // Counters whose event has an input port in its cone take a flop term as their gate enable in
+  // place of the event. The record counters take the last record word, because the record event
+  // follows m_axis_tready_i, and the late-frame counter takes tick_due_i, because its event follows
+  // s_axis_tvalid_i through the tick.
   localparam logic [NumCounters-1:0] RecordCounters = NumCounters'(
       (1 << CntRecOk) | (1 << CntRecLost) | (1 << CntRecNoUw) | (1 << CntRecOvr) | (1 << CntSlip));
+  localparam logic [NumCounters-1:0] TickCounters = NumCounters'(1 << CntScanLate);
 
   logic [NumCounters-1:0] counter_write;
   logic [NumCounters-1:0] counter_enable;
@@ -656,7 +652,7 @@ module cbd_regs #(
 
     assign counter_write[c] = cnt_clear || increments[c] != '0;
     assign counter_enable[c] = clear_due_q || (RecordCounters[c] ? last_word_i :
-        c == CntScanLate ? tick_due_i : increments[c] != '0);
+        TickCounters[c] ? tick_due_i : increments[c] != '0);
 
     cbd_clock_gate u_gate (
         .clk_i    (clk_i),
