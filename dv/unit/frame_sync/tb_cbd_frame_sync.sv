@@ -1080,6 +1080,86 @@ module tb_cbd_frame_sync;
     return b;
   endfunction
 
+  // LOST at a block sent too weak to pass
+  function automatic burst_t collapse_at(burst_t b, int block);
+    b.weak_block = block;
+    return lost_at(b, block, 2);
+  endfunction
+
+  // LOST at a block from which the channel turns further
+  function automatic burst_t slip_at(burst_t b, int block, int turn);
+    b.slip_block = block;
+    b.slip_turn  = turn;
+    return lost_at(b, block, 3);
+  endfunction
+
+  // LOST at block 0, which a beat added or a data symbol dropped puts one beat off grid. The bits
+  // from the shift to the block are not checked.
+  function automatic burst_t off_grid(burst_t b, int data, int shift);
+    b.shift_data = data;
+    b.beat_shift = shift;
+    b.unchecked_first = data;
+    b.unchecked_last = 255;
+    return lost_at(b, 0, 1);
+  endfunction
+
+  // OVERRUN by an abort or void token in place of a symbol job
+  function automatic burst_t cut_at(burst_t b, ending_e ending, int job, int symbols);
+    b.ending = ending;
+    b.cut_job = job;
+    b.want_status = StatusOverrun;
+    b.want_symbols = symbols;
+    return b;
+  endfunction
+
+  // Channel turned by r quarter turns, which the lock must find
+  function automatic burst_t turned(burst_t b, int r);
+    b.channel_rotation = r;
+    b.want_rotation = r;
+    return b;
+  endfunction
+
+  // OQPSK settled half a symbol off, which the lock must find as alignment 1
+  function automatic burst_t half_symbol_off(burst_t b);
+    b.skewed = 1'b1;
+    b.want_alignment = 1;
+    return b;
+  endfunction
+
+  function automatic burst_t noise_free(burst_t b, int amplitude);
+    b.amplitude = amplitude;
+    b.noise = 0;
+    return b;
+  endfunction
+
+  // BPSK at 4096 with dq held at 1024 gives Sa^2 = 2^34 and 32 E - Sa^2 = 2^30, so
+  // (L(Num) - L(Den)) * 771 / 4096 = 1024 * 771 / 4096 = 192.75, read as 193. Without dq in E
+  // the estimate would saturate.
+  function automatic burst_t known_esn0(burst_t b);
+    b.noise = 0;
+    b.q_offset = 1024;
+    b.want_esn0 = Cfg.enable_esn0 ? 193 : 0;
+    return b;
+  endfunction
+
+  // A carrier ahead of the UW gives P = 0 in the tail test, so no candidate is held
+  function automatic burst_t carrier_preamble(burst_t b);
+    b.preamble_constant = 1'b1;
+    b.noise = 0;
+    return no_uw(b);
+  endfunction
+
+  // A UW of two runs is matched one and two beats early, with c of 125, 140 and then 160 at the
+  // full UW, so each symbol beat replaces the candidate (OQPSK has no tail test). The threshold
+  // 82, scaled to 123, turns away the preamble's best of 120.
+  function automatic burst_t two_run_uw(burst_t b);
+    b.uw = 32'hFFFF_0000;
+    b.uw_thr = 8'd82;
+    b.preamble = 33;
+    b.noise = 0;
+    return b;
+  endfunction
+
   task automatic add_scenarios();
     burst_t b;
 
@@ -1088,13 +1168,11 @@ module tb_cbd_frame_sync;
       for (int r = 0; r < 4; r++) begin
         b = default_burst($sformatf("qpsk rotation %0d", r), r, ModeQpsk,
                           r[0] ? Rate2400 : Rate4800);
-        b.channel_rotation = r;
-        b.want_rotation = r;
+        b = turned(b, r);
         bursts.push_back(b);
       end
       b = default_burst("oqpsk rotation 3", 4, ModeOqpsk, Rate4800);
-      b.channel_rotation = 3;
-      b.want_rotation = 3;
+      b = turned(b, 3);
       b.check_timestamp = 1'b1;
       bursts.push_back(b);
     end
@@ -1103,8 +1181,7 @@ module tb_cbd_frame_sync;
     b.check_timestamp = 1'b1;
     bursts.push_back(b);
     b = default_burst("bpsk rotation 2", 6, ModeBpsk, Rate2400);
-    b.channel_rotation = 2;
-    b.want_rotation = 2;
+    b = turned(b, 2);
     b.check_timestamp = 1'b1;
     bursts.push_back(b);
 
@@ -1125,28 +1202,21 @@ module tb_cbd_frame_sync;
     if (Cfg.enable_qpsk) begin
       b = default_burst("qpsk slip at block 0", 9, ModeQpsk, Rate4800);
       b.payload = 700;
-      b.channel_rotation = 1;
-      b.want_rotation = 1;
-      b.slip_block = 0;
-      b.slip_turn = 1;
-      b = lost_at(b, 0, 3);
+      b = turned(b, 1);
+      b = slip_at(b, 0, 1);
       bursts.push_back(b);
       b = default_burst("qpsk lost at block 1", 10, ModeQpsk, Rate2400);
       b.payload = 800;
-      b.weak_block = 1;
-      b = lost_at(b, 1, 2);
+      b = collapse_at(b, 1);
       bursts.push_back(b);
     end
     b = default_burst("bpsk slip at block 1", 11, ModeBpsk, Rate4800);
     b.payload = 600;
-    b.slip_block = 1;
-    b.slip_turn = 2;
-    b = lost_at(b, 1, 3);
+    b = slip_at(b, 1, 2);
     bursts.push_back(b);
     b = default_burst("bpsk lost at block 0", 12, ModeBpsk, Rate4800);
     b.payload = 300;
-    b.weak_block = 0;
-    b = lost_at(b, 0, 2);
+    b = collapse_at(b, 0);
     bursts.push_back(b);
 
     // Longest payload, seven pilot blocks
@@ -1161,39 +1231,25 @@ module tb_cbd_frame_sync;
     b.abort_after = 1'b1;
     bursts.push_back(b);
     b = default_burst("abort after lock", 15, ModeBpsk, Rate4800);
-    b.ending = EndAbort;
-    b.cut_job = 20;  // symbols 200 to 203, after the UW ends at 183
-    b.want_status = StatusOverrun;
-    b.want_symbols = 200 - 184;
+    b = cut_at(b, EndAbort, 20, 200 - 184);  // symbols 200 to 203, after the UW ends at 183
     bursts.push_back(b);
     b = default_burst("void job before lock", 16, ModeBpsk, Rate2400);
-    b.ending = EndVoid;
-    b.cut_job = 10;
-    b.want_status = StatusOverrun;
-    b.want_symbols = 0;
+    b = cut_at(b, EndVoid, 10, 0);
     bursts.push_back(b);
     b = default_burst("abort after void", 16, ModeBpsk, Rate2400);
-    b.ending = EndVoid;
-    b.cut_job = 40;
+    b = cut_at(b, EndVoid, 40, 2 * 40 - 64);
     b.abort_after = 1'b1;
-    b.want_status = StatusOverrun;
-    b.want_symbols = 2 * 40 - 64;
     b.start = 64'h10_0000;
     bursts.push_back(b);
 
-    // Known Es/N0: BPSK at 4096 with dq held at 1024 gives Sa^2 = 2^34 and 32 E - Sa^2 = 2^30,
-    // so (L(Num) - L(Den)) * 771 / 4096 = 1024 * 771 / 4096 = 192.75, read as 193. Without dq
-    // in E the estimate would saturate.
+    // Known Es/N0
     b = default_burst("bpsk known es/n0", 17, ModeBpsk, Rate4800);
-    b.noise = 0;
-    b.q_offset = 1024;
-    b.want_esn0 = Cfg.enable_esn0 ? 193 : 0;
+    b = known_esn0(b);
     bursts.push_back(b);
     if (Cfg.enable_qpsk) begin
       b = default_burst("qpsk noisy es/n0", 18, ModeQpsk, Rate4800);
       b.noise = 1500;
-      b.channel_rotation = 2;
-      b.want_rotation = 2;
+      b = turned(b, 2);
       bursts.push_back(b);
     end
 
@@ -1206,13 +1262,11 @@ module tb_cbd_frame_sync;
 
     // UW threshold 80 exactly: BPSK at 2560 gives 13 * 2 + 19 * 3 = 83 for the default UW
     b = default_burst("bpsk uw at threshold", 23, ModeBpsk, Rate4800);
-    b.amplitude = 2560;
-    b.noise = 0;
+    b = noise_free(b, 2560);
     b.uw_thr = 8'd83;
     bursts.push_back(b);
     b = default_burst("bpsk uw one below threshold", 23, ModeBpsk, Rate4800);
-    b.amplitude = 2560;
-    b.noise = 0;
+    b = noise_free(b, 2560);
     b.uw_thr = 8'd84;
     b = no_uw(b);
     b.start = 64'h20_0000;
@@ -1224,39 +1278,33 @@ module tb_cbd_frame_sync;
     // not re-resolved, and the next block at full amplitude (80) is.
     if (Cfg.enable_qpsk) begin
       b = default_burst("qpsk uw below scaled threshold", 20, ModeQpsk, Rate4800);
-      b.amplitude = 1536;
-      b.noise = 0;
+      b = noise_free(b, 1536);
       b = no_uw(b);
       bursts.push_back(b);
       b = default_burst("qpsk uw at scaled threshold", 20, ModeQpsk, Rate4800);
-      b.amplitude = 1536;
-      b.noise = 0;
+      b = noise_free(b, 1536);
       b.uw_thr = 8'd68;
       b.check_bits = 1'b1;
       b.start = 64'h30_0000;
       bursts.push_back(b);
       b = default_burst("qpsk weak pilot block", 21, ModeQpsk, Rate4800);
       b.payload = 300;
-      b.weak_block = 0;
       b.weak_amplitude = 1024;
       b.noise = 0;
-      b = lost_at(b, 0, 2);
+      b = collapse_at(b, 0);
       bursts.push_back(b);
       // A block turned a quarter at 1536 gives c0 = 48 at r = 1, between 36 and 72, and still
       // ends the burst
       b = default_burst("qpsk pilot between thresholds", 28, ModeQpsk, Rate4800);
       b.payload = 700;
       b.noise = 0;
-      b.slip_block = 0;
-      b.slip_turn = 1;
       b.weak_block = 0;
       b.weak_amplitude = 1536;
-      b = lost_at(b, 0, 3);
+      b = slip_at(b, 0, 1);
       bursts.push_back(b);
       b = default_burst("qpsk tie of rotations 0 and 1", 22, ModeQpsk, Rate2400);
       b.q_only = 1'b1;
-      b.amplitude = 7168;
-      b.noise = 0;
+      b = noise_free(b, 7168);
       b.check_bits = 1'b0;
       bursts.push_back(b);
     end
@@ -1272,36 +1320,28 @@ module tb_cbd_frame_sync;
             ModeOqpsk,
             r[0] ? Rate2400 : Rate4800
         );
-        b.skewed = 1'b1;
+        b = half_symbol_off(b);
         b.payload = 300;
         b.want_symbols = 300;
-        b.channel_rotation = r;
-        b.want_rotation = r;
-        b.want_alignment = 1;
+        b = turned(b, r);
         b.check_timestamp = 1'b1;
         b.start = 64'h0000_0002_0000_0000 + 64'(r * 65536);
         bursts.push_back(b);
       end
       b = default_burst("oqpsk alignment 1 slip at block 0", 30, ModeOqpsk, Rate4800);
-      b.skewed = 1'b1;
+      b = half_symbol_off(b);
       b.payload = 600;
-      b.channel_rotation = 2;
-      b.want_rotation = 2;
-      b.want_alignment = 1;
-      b.slip_block = 0;
-      b.slip_turn = 3;
-      b = lost_at(b, 0, 3);
+      b = turned(b, 2);
+      b = slip_at(b, 0, 3);
       bursts.push_back(b);
 
 
       // Noise-free at 2896 every rotated pair is (2896 u, 2896 u), so
       // p(i) = (5792 * 181) >>> 8 = 4095 and E = 32 * 2 * 2896^2
       b = default_burst("oqpsk alignment 1 known es/n0", 31, ModeOqpsk, Rate4800);
-      b.skewed = 1'b1;
+      b = half_symbol_off(b);
       b.noise = 0;
-      b.channel_rotation = 1;
-      b.want_rotation = 1;
-      b.want_alignment = 1;
+      b = turned(b, 1);
       b.want_esn0 = Cfg.enable_esn0 ? esn0_of(32 * 4095, 64 * 2896 * 2896) : 0;
       bursts.push_back(b);
 
@@ -1309,11 +1349,10 @@ module tb_cbd_frame_sync;
       // its first pair depends on the Q of the beat that has just left the window. Noise-free at
       // 2896 the soft values are 2 and -3, and c = 2 * (12 * 2 + 20 * 3) = 168 = 112 + 56.
       b = default_burst("oqpsk alignment 1 uw at threshold", 31, ModeOqpsk, Rate4800);
-      b.skewed = 1'b1;
+      b = half_symbol_off(b);
       b.noise = 0;
       b.uw = 32'h9ACF_FC1D;
       b.uw_thr = 8'd112;
-      b.want_alignment = 1;
       b.check_timestamp = 1'b1;
       b.start = 64'h60_0000;
       bursts.push_back(b);
@@ -1334,8 +1373,7 @@ module tb_cbd_frame_sync;
       b = default_burst("oqpsk tie of alignments", 31, ModeOqpsk, Rate2400);
       b.q_zero = 1'b1;
       b.uw = 32'h1ACF_1C1D;
-      b.amplitude = 4096;
-      b.noise = 0;
+      b = noise_free(b, 4096);
       b.check_bits = 1'b0;
       b.check_timestamp = 1'b1;
       b.start = 64'h40_0000;
@@ -1346,8 +1384,7 @@ module tb_cbd_frame_sync;
     b = default_burst("bpsk quantizer sweep", 24, ModeBpsk, Rate4800);
     b.sweep = 1'b1;
     b.noise = 0;
-    b.channel_rotation = 2;
-    b.want_rotation = 2;
+    b = turned(b, 2);
     bursts.push_back(b);
     b = default_burst("bpsk clamp", 25, ModeBpsk, Rate2400);
     b.amplitude = 30000;
@@ -1356,18 +1393,15 @@ module tb_cbd_frame_sync;
     if (Cfg.enable_qpsk) begin
       // At full scale a UW shifted by one symbol passes 120, so the threshold is raised
       b = default_burst("qpsk full scale", 26, ModeQpsk, Rate4800);
-      b.amplitude = 32767;
-      b.noise = 0;
+      b = noise_free(b, 32767);
       b.uw_thr = 8'd255;
       b.check_timestamp = 1'b1;
-      b.channel_rotation = 1;
-      b.want_rotation = 1;
+      b = turned(b, 1);
       bursts.push_back(b);
       b = default_burst("qpsk quantizer sweep", 26, ModeQpsk, Rate2400);
       b.sweep = 1'b1;
       b.noise = 0;
-      b.channel_rotation = 3;
-      b.want_rotation = 3;
+      b = turned(b, 3);
       b.start = 64'h50_0000;
       bursts.push_back(b);
     end
@@ -1387,8 +1421,7 @@ module tb_cbd_frame_sync;
     b = default_burst("bpsk lost at block 0 inside a job", 12, ModeBpsk, Rate4800);
     b.preamble = 33;
     b.payload = 300;
-    b.weak_block = 0;
-    b = lost_at(b, 0, 2);
+    b = collapse_at(b, 0);
     b.start = 64'h80_0000;
     bursts.push_back(b);
 
@@ -1396,8 +1429,7 @@ module tb_cbd_frame_sync;
     // and it ends the burst as OK after a passed one.
     b = default_burst("bpsk payload 257 lost at block 0", 1, ModeBpsk, Rate2400);
     b.payload = 257;
-    b.weak_block = 0;
-    b = lost_at(b, 0, 2);
+    b = collapse_at(b, 0);
     b.start = 64'h90_0000;
     bursts.push_back(b);
     b = default_burst("bpsk payload 257", 2, ModeBpsk, Rate4800);
@@ -1406,23 +1438,15 @@ module tb_cbd_frame_sync;
     b.start = 64'hA0_0000;
     bursts.push_back(b);
 
-    // A beat added or a data symbol dropped before block 0 puts the block one beat off grid
+    // A beat added or a data symbol dropped before block 0
     b = default_burst("bpsk block one beat late", 3, ModeBpsk, Rate4800);
     b.payload = 300;
-    b.shift_data = 100;
-    b.beat_shift = 1;
-    b = lost_at(b, 0, 1);
-    b.unchecked_first = 100;
-    b.unchecked_last = 255;
+    b = off_grid(b, 100, 1);
     b.start = 64'hB0_0000;
     bursts.push_back(b);
     b = default_burst("bpsk block one beat early", 5, ModeBpsk, Rate2400);
     b.payload = 300;
-    b.shift_data = 100;
-    b.beat_shift = -1;
-    b = lost_at(b, 0, 1);
-    b.unchecked_first = 100;
-    b.unchecked_last = 255;
+    b = off_grid(b, 100, -1);
     b.start = 64'hC0_0000;
     bursts.push_back(b);
 
@@ -1432,10 +1456,7 @@ module tb_cbd_frame_sync;
     b.payload = 300;
     b.slip_block = 0;
     b.slip_turn = 2;
-    b.ending = EndVoid;
-    b.cut_job = 84;
-    b.want_status = StatusOverrun;
-    b.want_symbols = 256;
+    b = cut_at(b, EndVoid, 84, 256);
     b.start = 64'hD0_0000;
     bursts.push_back(b);
     if (Cfg.enable_qpsk) begin
@@ -1453,36 +1474,27 @@ module tb_cbd_frame_sync;
     // The UW completes on the last symbol of job 15, so the void job 16 meets a held candidate
     // and the burst ends without lock
     b = default_burst("bpsk void job while a candidate is held", 9, ModeBpsk, Rate4800);
-    b.ending = EndVoid;
-    b.cut_job = 16;
-    b.want_status = StatusOverrun;
-    b.want_symbols = 0;
+    b = cut_at(b, EndVoid, 16, 0);
     b.want_held = 183;
     b.start = 64'hF0_0000;
     bursts.push_back(b);
 
-    // Preamble tail test. A carrier ahead of the UW gives P = 0 and no candidate. At 2048 the
-    // default UW gives c = 13 * 2 + 19 * 2 = 64, and a preamble at 512 (soft 0 and -1) gives
-    // P = 8, so 8 P = c passes.
+    // Preamble tail test. At 2048 the default UW gives c = 13 * 2 + 19 * 2 = 64, and a preamble
+    // at 512 (soft 0 and -1) gives P = 8, so 8 P = c passes.
     b = default_burst("bpsk carrier instead of the preamble", 14, ModeBpsk, Rate4800);
-    b.preamble_constant = 1'b1;
-    b.noise = 0;
-    b = no_uw(b);
+    b = carrier_preamble(b);
     b.start = 64'hF5_0000;
     bursts.push_back(b);
     b = default_burst("bpsk tail at 8 P = c", 15, ModeBpsk, Rate2400);
-    b.amplitude = 2048;
+    b = noise_free(b, 2048);
     b.preamble_amplitude = 512;
-    b.noise = 0;
     b.uw_thr = 8'd64;
     b.want_held = 153;
     b.start = 64'hF6_0000;
     bursts.push_back(b);
     if (Cfg.enable_qpsk) begin
       b = default_burst("qpsk carrier instead of the preamble", 16, ModeQpsk, Rate4800);
-      b.preamble_constant = 1'b1;
-      b.noise = 0;
-      b = no_uw(b);
+      b = carrier_preamble(b);
       b.start = 64'hF7_0000;
       bursts.push_back(b);
     end
@@ -1491,9 +1503,7 @@ module tb_cbd_frame_sync;
     b = default_burst("bpsk payload 1 known es/n0", 17, ModeBpsk, Rate4800);
     b.payload = 1;
     b.want_symbols = 1;
-    b.noise = 0;
-    b.q_offset = 1024;
-    b.want_esn0 = Cfg.enable_esn0 ? 193 : 0;
+    b = known_esn0(b);
     b.start = 64'hF9_0000;
     bursts.push_back(b);
 
@@ -1510,16 +1520,11 @@ module tb_cbd_frame_sync;
     b.start = 64'hF2_0000;
     bursts.push_back(b);
 
-    // A UW of two runs is matched one and two beats early, with c of 125, 140 and then 160 at
-    // the full UW, so each symbol beat replaces the candidate (OQPSK has no tail test). The
-    // threshold 82, scaled to 123, turns away the preamble's best of 120. With 33 preamble
-    // symbols the last two candidates straddle jobs 15 and 16 and a job token.
+    // Replaced candidates. With 33 preamble symbols the last two candidates straddle jobs 15 and
+    // 16 and a job token.
     if (Cfg.enable_qpsk) begin
       b = default_burst("oqpsk candidates replaced across a job", 12, ModeOqpsk, Rate4800);
-      b.uw = 32'hFFFF_0000;
-      b.uw_thr = 8'd82;
-      b.preamble = 33;
-      b.noise = 0;
+      b = two_run_uw(b);
       b.job_tokens = 1'b1;
       b.want_held = 184;
       b.want_replacements = 2;
@@ -1544,10 +1549,7 @@ module tb_cbd_frame_sync;
       // With the limit at 183 the candidate of 182 is replaced once at 183 and that one is taken
       // at 184, one symbol early, although 184 correlates higher
       b = default_burst("oqpsk one replacement at the limit", 13, ModeOqpsk, Rate4800);
-      b.uw = 32'hFFFF_0000;
-      b.uw_thr = 8'd82;
-      b.preamble = 33;
-      b.noise = 0;
+      b = two_run_uw(b);
       b.uw_limit = 183;
       b.payload = 99;  // ends in the same job either way
       b.want_symbols = 99;
