@@ -1,15 +1,32 @@
 #!/bin/sh
 # Job file of eqcheck for one unit: the reference against the routed netlist, guided by the
-# synthesis stages. Arguments: the unit, then the Liberty files.
+# synthesis stages. Arguments: the unit, its reference netlist, then the Liberty files.
 unit=$1
-shift
+reference=$2
+shift 2
 libraries=$(printf "'%s', " "$@")
+
+# PORTS OF THE REFERENCE
+
+inputs=$(awk -v unit="$unit" '
+  $1 == "module" && index($2, unit "(") == 1 { inside = 1; found = 1 }
+  inside && $1 == "input" { name = $NF; sub(/;$/, "", name); print name }
+  inside && $1 == "endmodule" { exit }
+  END { if (!found) exit 1 }
+' "$reference") || {
+  echo "eq_job.sh: no module $unit in $reference" >&2
+  exit 1
+}
+if ! echo "$inputs" | grep -qx clk_i; then
+  echo "eq_job.sh: $unit in $reference has no input clk_i" >&2
+  exit 1
+fi
 
 # Units on a domain clock also take the free-running clock for their bank gates. Every gate counts
 # as a clock of its own, so the rule on several clocks is off: the design has one clock, and the
 # gates' glitch freedom rests on the latch of the gate cell, which the proof does not check.
 clocks="'clk_i'"
-if grep -Eq "input +logic +free_clk_i" "$(dirname "$0")/../rtl/$unit.sv"; then
+if echo "$inputs" | grep -qx free_clk_i; then
   clocks="'clk_i', 'free_clk_i'"
 fi
 

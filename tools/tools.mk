@@ -71,7 +71,7 @@ $(PNR_OUT)/%/eq/equivalent: $(PNR_OUT)/%/flow/routed.v
 	gatesyn ref --top $* --lib $(SYNTH_CELL_LIB) $(addprefix --lib ,$(PNR_SRAM_LIBS)) \
 		-o $(@D)/ref.v --findings $(@D)/ref.findings $(addprefix +define+,$(SYNTH_DEFINES)) \
 		-f $(RTL_LIST) > $(@D)/ref.log 2>&1 || { cat $(@D)/ref.log; exit 1; }
-	tools/eq_job.sh $* $(SYNTH_CELL_LIB) $(PNR_SRAM_LIBS) > $(@D)/job.yaml
+	tools/eq_job.sh $* $(@D)/ref.v $(SYNTH_CELL_LIB) $(PNR_SRAM_LIBS) > $(@D)/job.yaml
 	status=0; (cd $(PNR_OUT)/$* && eqcheck --config eq/job.yaml > eq/eqcheck.out 2>&1) || status=$$?; \
 		tail -3 $(@D)/eqcheck.out; \
 		echo "$* equivalence exit $$status" > $(@D)/verdict.txt; test $$status -eq 0
