@@ -1,9 +1,11 @@
 #!/bin/sh
 # Job file of eqcheck for one unit: the reference against the routed netlist, guided by the
-# synthesis stages. Arguments: the unit, its reference netlist, then the Liberty files.
+# synthesis stages. Arguments: the unit, its reference netlist, the wall budget in seconds, then
+# the Liberty files.
 unit=$1
 reference=$2
-shift 2
+budget=$3
+shift 3
 libraries=$(printf "'%s', " "$@")
 
 # PORTS OF THE REFERENCE
@@ -44,7 +46,7 @@ clock: [$clocks]
 control_rule: off
 hints: ['synth/stages']
 threads: 3
-budget_wall_s: 3600
+budget_wall_s: $budget
 report_json: eq/report.json
 log_file: eq/eqcheck.log
 JOB
