@@ -47,13 +47,15 @@ synth:
 PNR_OPENROAD_EXE ?= /usr/local/bin/laypnr
 PNR_SYNTH_THREADS ?= 3
 # The correlator sums of the frame sync stay open in the equivalence check unless the unit is built
-# without the rewrites that are hardest to prove.
-PNR_PROVABLE_UNITS ?= cbd_frame_sync
-# Wall budget of each proof. The scanner's proof gets the checker's default of two hours, since it
-# had not ended after 35 minutes.
+# without the rewrites that are hardest to prove. The scanner built that way is smaller and has more
+# setup slack after layout.
+PNR_PROVABLE_UNITS ?= cbd_frame_sync cbd_scanner
+# Wall budget of each proof. The scanner's proof gets two hours, the checker's default, because it
+# still had compare points open after one.
 PNR_EQ_BUDGET_S ?= 3600
 PNR_EQ_LONG_UNITS ?= cbd_scanner
 PNR_EQ_LONG_BUDGET_S ?= 7200
+pnr_eq_budget = $(if $(filter $(1),$(PNR_EQ_LONG_UNITS)),$(PNR_EQ_LONG_BUDGET_S),$(PNR_EQ_BUDGET_S))
 PNR_SRAM_LIBS = $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/*_$(SYNTH_CORNER).lib))
 
 # Each unit is synthesized alone, flat, with the stages that guide the equivalence check.
@@ -76,8 +78,8 @@ $(PNR_OUT)/%/eq/equivalent: $(PNR_OUT)/%/flow/routed.v
 	gatesyn ref --top $* --lib $(SYNTH_CELL_LIB) $(addprefix --lib ,$(PNR_SRAM_LIBS)) \
 		-o $(@D)/ref.v --findings $(@D)/ref.findings $(addprefix +define+,$(SYNTH_DEFINES)) \
 		-f $(RTL_LIST) > $(@D)/ref.log 2>&1 || { cat $(@D)/ref.log; exit 1; }
-	tools/eq_job.sh $* $(@D)/ref.v \
-		$(if $(filter $*,$(PNR_EQ_LONG_UNITS)),$(PNR_EQ_LONG_BUDGET_S),$(PNR_EQ_BUDGET_S)) $(SYNTH_CELL_LIB) $(PNR_SRAM_LIBS) > $(@D)/job.yaml
+	tools/eq_job.sh $* $(@D)/ref.v $(call pnr_eq_budget,$*) $(SYNTH_CELL_LIB) $(PNR_SRAM_LIBS) \
+		> $(@D)/job.yaml
 	status=0; (cd $(PNR_OUT)/$* && eqcheck --config eq/job.yaml > eq/eqcheck.out 2>&1) || status=$$?; \
 		tail -3 $(@D)/eqcheck.out; \
 		echo "$* equivalence exit $$status" > $(@D)/verdict.txt; test $$status -eq 0
