@@ -74,6 +74,7 @@ module cbd_frame_sync #(
   localparam int unsigned HeldCorrW = 10;  // a held c passed c >= T, so it lies in 0 to 512
   localparam int unsigned StateDepth = (2 ** CtxW) * (2 ** WordIdxW);  // every context index
   localparam int unsigned StateAddrW = $clog2(StateDepth);
+  localparam int unsigned StateWordsW = (2 ** WordIdxW) * WordW;  // the state and its unused words
 
   // Timestamp constants: UW start offsets in MF samples (Q16.16) and filter delays in 1/256 sample
   localparam logic [31:0] UwSpan = 124 << 16;
@@ -217,16 +218,21 @@ module cbd_frame_sync #(
 
   // CONTEXT STATE RAM
 
-  logic                  ram_en;
-  logic                  ram_we;
-  logic [StateAddrW-1:0] ram_addr;
-  logic [     WordW-1:0] ram_wdata;
-  logic [     WordW-1:0] ram_rdata;
+  logic                   ram_en;
+  logic                   ram_we;
+  logic [ StateAddrW-1:0] ram_addr;
+  logic [      WordW-1:0] ram_wdata;
+  logic [      WordW-1:0] ram_rdata;
+  logic [StateWordsW-1:0] st_words;
+
+  // Words past the state read as zeros. The last load step drives these write data with the RAM
+  // idle, and a read past the end of st_q would leave them to chance in the netlist.
+  assign st_words = StateWordsW'(st_q);
 
   assign ram_en    = (state_q == StLoad && step_q < (WordIdxW + 1)'(Words)) || state_q == StStore;
   assign ram_we    = (state_q == StStore);
   assign ram_addr  = {ctx_q, step_q[WordIdxW-1:0]};
-  assign ram_wdata = st_q[step_q[WordIdxW-1:0]*WordW+:WordW];
+  assign ram_wdata = st_words[step_q[WordIdxW-1:0]*WordW+:WordW];
 
   cbd_sram_1p #(
       .Depth(StateDepth),
@@ -619,7 +625,7 @@ module cbd_frame_sync #(
       // earliest, so the record unit never releases a context with a token in flight
       StStore: begin
         step_d = step_q + 1'b1;
-        if (step_q[WordIdxW-1:0] == '1) begin
+        if (step_q == (WordIdxW + 1)'(Words - 1)) begin
           step_d   = '0;
           state_d  = end_pending_q ? StFinish : StIdle;
           retire_d = retire_pending_q;
