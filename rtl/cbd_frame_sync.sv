@@ -74,6 +74,7 @@ module cbd_frame_sync #(
   localparam int unsigned HeldCorrW = 10;  // a held c passed c >= T, so it lies in 0 to 512
   localparam int unsigned StateDepth = (2 ** CtxW) * (2 ** WordIdxW);  // every context index
   localparam int unsigned StateAddrW = $clog2(StateDepth);
+  localparam int unsigned StateWordsW = (2 ** WordIdxW) * WordW;  // the state and its unused words
 
   // Timestamp constants: UW start offsets in MF samples (Q16.16) and filter delays in 1/256 sample
   localparam logic [31:0] UwSpan = 124 << 16;
@@ -217,16 +218,21 @@ module cbd_frame_sync #(
 
   // CONTEXT STATE RAM
 
-  logic                  ram_en;
-  logic                  ram_we;
-  logic [StateAddrW-1:0] ram_addr;
-  logic [     WordW-1:0] ram_wdata;
-  logic [     WordW-1:0] ram_rdata;
+  logic                   ram_en;
+  logic                   ram_we;
+  logic [ StateAddrW-1:0] ram_addr;
+  logic [      WordW-1:0] ram_wdata;
+  logic [      WordW-1:0] ram_rdata;
+  logic [StateWordsW-1:0] st_words;
+
+  // The store runs over all 16 addresses of a context, so words 11 to 15 are written as zeros. A
+  // read past the end of st_q would leave those write data to chance in the netlist.
+  assign st_words = StateWordsW'(st_q);
 
   assign ram_en    = (state_q == StLoad && step_q < (WordIdxW + 1)'(Words)) || state_q == StStore;
   assign ram_we    = (state_q == StStore);
   assign ram_addr  = {ctx_q, step_q[WordIdxW-1:0]};
-  assign ram_wdata = st_q[step_q[WordIdxW-1:0]*WordW+:WordW];
+  assign ram_wdata = st_words[step_q[WordIdxW-1:0]*WordW+:WordW];
 
   cbd_sram_1p #(
       .Depth(StateDepth),
