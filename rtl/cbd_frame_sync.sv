@@ -225,8 +225,8 @@ module cbd_frame_sync #(
   logic [      WordW-1:0] ram_rdata;
   logic [StateWordsW-1:0] st_words;
 
-  // The store runs over all 16 addresses of a context, so words 11 to 15 are written as zeros. A
-  // read past the end of st_q would leave those write data to chance in the netlist.
+  // Words past the state read as zeros. The last load step drives these write data with the RAM
+  // idle, and a read past the end of st_q would leave them to chance in the netlist.
   assign st_words = StateWordsW'(st_q);
 
   assign ram_en    = (state_q == StLoad && step_q < (WordIdxW + 1)'(Words)) || state_q == StStore;
@@ -625,7 +625,7 @@ module cbd_frame_sync #(
       // earliest, so the record unit never releases a context with a token in flight
       StStore: begin
         step_d = step_q + 1'b1;
-        if (step_q[WordIdxW-1:0] == '1) begin
+        if (step_q == (WordIdxW + 1)'(Words - 1)) begin
           step_d   = '0;
           state_d  = end_pending_q ? StFinish : StIdle;
           retire_d = retire_pending_q;
