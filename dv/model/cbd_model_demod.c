@@ -19,6 +19,7 @@
 #define UW_RATIO 10 /* sixteenths of the window magnitude */
 #define PREAMBLE_TAIL 16
 #define TAIL_RATIO 8
+#define SLIP_BOUND 81920 /* tau units, 1.25 MF samples */
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
@@ -122,6 +123,8 @@ struct cbd_demod {
   int data_count;
   int pilot_count;
   int pilot_wait;
+  uint32_t slip_reference; /* tau - 2^18 index at lock or the last passed pilot check */
+  int slip_count;          /* data symbols written before that beat */
   long long timestamp;
   int fraction;
   int esn0;
@@ -548,14 +551,27 @@ static int pilot_failed(cbd_demod *d, long long first) {
   return 0;
 }
 
+/* SLIP WATCH */
+
+static void slip_reference(cbd_demod *d, long long index, uint32_t tau) {
+  d->slip_reference = tau - ((uint32_t)index << 18);
+  d->slip_count = d->data_count;
+}
+
+static int slipped(const cbd_demod *d, long long index, uint32_t tau) {
+  int32_t deviation = (int32_t)(tau - ((uint32_t)index << 18) - d->slip_reference);
+  return deviation > SLIP_BOUND || deviation < -SLIP_BOUND;
+}
+
 /* The check comes first on its trigger beat, and a failed block ends the burst before that symbol is written */
-static void data_beat(cbd_demod *d, long long m) {
+static void data_beat(cbd_demod *d, long long m, long long index, uint32_t tau) {
   if (d->pilot_wait) {
     d->pilot_wait = 0;
     if (pilot_failed(d, m - PILOT_LENGTH)) {
       finish(d, STATUS_LOST);
       return;
     }
+    slip_reference(d, index, tau);
   }
   if (d->pilot_count > 0) {
     if (--d->pilot_count == 0) d->pilot_wait = 1;
@@ -579,8 +595,16 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
   d->beat_di[slot] = di;
   d->beat_dq[slot] = dq;
   d->seen++;
-  if (!d->locked && !uw_search(d, index, tau)) return;
-  data_beat(d, d->seen - 1);
+  if (!d->locked) {
+    if (!uw_search(d, index, tau)) return;
+    slip_reference(d, index, tau);
+  } else if (slipped(d, index, tau)) {
+    /* data since the reference beat may follow the slip, so the record is cut back to it */
+    d->data_count = d->slip_count;
+    finish(d, STATUS_LOST);
+    return;
+  }
+  data_beat(d, d->seen - 1, index, tau);
 }
 
 /* BACK */
