@@ -67,6 +67,8 @@ typedef struct burst_spec {
   double coarse_error; /* error of the coarse word, Hz; NAN to take the word and start from the scanner */
   double timing_error; /* symbol timing against the loop start, symbols, with a fixed coarse error; NAN for random */
   double rate_ppm;     /* symbol clock offset */
+  int jump_data;       /* data symbol at which the signal jumps ahead in time, -1 for none */
+  int jump_samples;
 } burst_spec;
 
 typedef struct burst_result {
@@ -330,6 +332,9 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
 
   /* jobs until the finish */
   long long end = cbd_chan_burst_end(h, 0);
+  long long jump_at = -1;
+  if (spec->jump_data >= 0)
+    jump_at = (long long)ceil(cbd_chan_burst_sym_pos(h, 0, cbd_chan_burst_data_sym(h, 0, spec->jump_data)));
   int finished = 0;
   int job = 0;
   uint32_t dds_phase = 0;
@@ -338,7 +343,14 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
       fprintf(stderr, "cbd_curves: %s did not finish after %d jobs\n", spec->name, job);
       exit(2);
     }
-    for (int n = 0; n < JOB; n++) cbd_chan_next(h, &iq[2 * n], &iq[2 * n + 1]);
+    for (int n = 0; n < JOB; n++) {
+      /* a timing step drops input samples, so the rest of the burst arrives early */
+      if (cbd_chan_index(h) == jump_at) {
+        int dropped[2];
+        for (int k = 0; k < spec->jump_samples; k++) cbd_chan_next(h, &dropped[0], &dropped[1]);
+      }
+      cbd_chan_next(h, &iq[2 * n], &iq[2 * n + 1]);
+    }
     finished = cbd_demod_job(d, iq);
 
     job_word[job] = (uint32_t)cbd_demod_obs(d, CBD_OBS_DDS, 0, CBD_OBS_WORD);
@@ -698,7 +710,7 @@ static void classify(const burst_spec *spec, const burst_result *r, verdict *v) 
   } else if (r->status == 1) {
     v->kind = "pilot-loss";
     v->cause = root;
-    snprintf(v->evidence, sizeof v->evidence, "LOST at the pilot block after data symbol %d, %s; %s", r->symbols,
+    snprintf(v->evidence, sizeof v->evidence, "LOST with %d data symbols, %s; %s", r->symbols,
              *story ? story : "no error run before it", context);
   } else if (strcmp(root, "none") != 0) {
     v->kind = root;
@@ -718,7 +730,7 @@ static void print_failure(const char *run, const burst_spec *spec, const verdict
 static burst_spec curve_spec(const char *run, int mode, int baud, double ebn0, int payload, int index) {
   burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = ebn0, .sigma = CURVE_SIGMA, .payload = payload,
                      .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1, .step_pilot = -1,
-                     .coarse_error = NAN, .timing_error = NAN};
+                     .jump_data = -1, .coarse_error = NAN, .timing_error = NAN};
   snprintf(spec.name, sizeof spec.name, "%s-%s-%d-eb%.2f-burst%d", run, MODE_NAME[mode], baud, ebn0, index);
   return spec;
 }
@@ -866,10 +878,23 @@ static double decode_case(const burst_spec *spec, int want_status, int want_symb
   return result.lag;
 }
 
+/* A curve burst whose loops slide half a symbol after a right lock must end as LOST with no data symbols */
+static void slid_curve_burst(const char *run, int mode, int baud, double ebn0, int payload, int index) {
+  static burst_result result;
+  int failures = decode_failures;
+  burst_spec spec = curve_spec(run, mode, baud, ebn0, payload, index);
+  run_burst(&spec, &result);
+  expect(result.detected && result.status == 1, spec.name, "status");
+  expect(result.symbols == 0 && (result.header[1] & 0x1FFF) == 0, spec.name, "data symbols");
+  expect(result.slips == 0, spec.name, "pilot slips");
+  printf("decode case=%s status=%d symbols=%d slips=%d result=%s\n", spec.name, result.status, result.symbols,
+         result.slips, decode_failures == failures ? "PASS" : "FAIL");
+}
+
 static burst_spec decode_spec(const char *name, int mode, int baud) {
   burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = 20.0, .sigma = DECODE_SIGMA, .payload = 700,
                      .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1, .step_pilot = -1,
-                     .coarse_error = 0.0, .timing_error = 0.0};
+                     .jump_data = -1, .coarse_error = 0.0, .timing_error = 0.0};
   rng r = {(uint64_t)cbd_chan_hash(name)};
   spec.timing_error = uniform(&r, -0.25, 0.25);
   snprintf(spec.name, sizeof spec.name, "%s", name);
@@ -887,6 +912,21 @@ static int run_decode_oqpsk_timing(const double *offsets, int count) {
       spec.timing_error = offsets[n];
       decode_case(&spec, 0, 700, 0, 700, 700);
     }
+  }
+  return decode_failures;
+}
+
+/* OQPSK of 64 data symbols whose signal jumps half a symbol ahead at data symbol 20 */
+static int run_decode_oqpsk_timing_step(void) {
+  static const int bauds[2] = {4800, 2400};
+  char name[96];
+  for (int b = 0; b < 2; b++) {
+    snprintf(name, sizeof name, "decode-oqpsk-%d-timing-step-half", bauds[b]);
+    burst_spec spec = decode_spec(name, MODE_OQPSK, bauds[b]);
+    spec.payload = 64;
+    spec.jump_data = 20;
+    spec.jump_samples = (int)FS / bauds[b] / 2;
+    decode_case(&spec, 1, 0, 0, 0, 64);
   }
   return decode_failures;
 }
@@ -939,6 +979,13 @@ static int run_decode(void) {
   pilot_turn.step_deg = 180.0;
   decode_case(&pilot_turn, 1, 256, 1, 256, 700);
 
+  /* no pilot block */
+  burst_spec short_clean = decode_spec("decode-oqpsk-4800-payload-64", MODE_OQPSK, 4800);
+  short_clean.payload = 64;
+  decode_case(&short_clean, 0, 64, 0, 64, 64);
+  slid_curve_burst("short256", MODE_OQPSK, 4800, 5.0, 256, 48);
+  slid_curve_burst("short256", MODE_OQPSK, 2400, 7.0, 256, 208);
+
   /* A UW of the settings that starts with the last preamble symbol matches one beat early, where the preamble
      tail is inverted, so it is never taken */
   burst_spec early = decode_spec("decode-uw-one-beat-early-bpsk-4800", MODE_BPSK, 4800);
@@ -965,7 +1012,7 @@ static int run_decode(void) {
 /* MAIN */
 
 static void usage(void) {
-  fprintf(stderr, "usage: cbd_curves decode | decode-oqpsk-timing | decode-oqpsk-half-symbol\n"
+  fprintf(stderr, "usage: cbd_curves decode | decode-oqpsk-timing | decode-oqpsk-half-symbol | decode-oqpsk-timing-step\n"
                   "       cbd_curves ber MODE RATE EBN0 FIRST COUNT\n"
                   "       cbd_curves acq RATE EBN0 FIRST COUNT\n"
                   "       cbd_curves phase MODE RATE EBN0 FIRST COUNT\n"
@@ -1012,6 +1059,8 @@ int main(int argc, char **argv) {
       failures = run_decode();
     else if (strcmp(argv[1], "decode-oqpsk-timing") == 0)
       failures = run_decode_oqpsk_timing(timing, 1);
+    else if (strcmp(argv[1], "decode-oqpsk-timing-step") == 0)
+      failures = run_decode_oqpsk_timing_step();
     else if (strcmp(argv[1], "decode-oqpsk-half-symbol") == 0)
       failures = run_decode_oqpsk_timing(half_symbol, 2);
     else

@@ -40,6 +40,13 @@ model-decode-oqpsk-timing: $(CURVES_DRIVER)
 model-decode-oqpsk-half-symbol: $(CURVES_DRIVER)
 	$(CURVES_DRIVER) decode-oqpsk-half-symbol | tee $(CURVES_OUT)/model-decode-oqpsk-half-symbol.txt
 
+# The signal jumps half a symbol ahead after lock. The OQPSK loops then sit on the other pairing without moving,
+# which the slip watch cannot see, so the record stays OK with a wrong payload.
+.PHONY: model-decode-oqpsk-timing-step
+KNOWN_ISSUES += model-decode-oqpsk-timing-step
+model-decode-oqpsk-timing-step: $(CURVES_DRIVER)
+	$(CURVES_DRIVER) decode-oqpsk-timing-step | tee $(CURVES_OUT)/model-decode-oqpsk-timing-step.txt
+
 curves-quick: $(CURVES_DRIVER)
 	$(CURVES_PYTHON) dv/curves/run_curves.py quick --driver $(CURVES_DRIVER) --jobs $(CURVES_QUICK_JOBS) \
 		--out $(CURVES_OUT)/curves-quick.txt
