@@ -563,7 +563,7 @@ static int slipped(const cbd_demod *d, long long index, uint32_t tau) {
   return deviation > SLIP_BOUND || deviation < -SLIP_BOUND;
 }
 
-/* The check comes first on its trigger beat, and a failed block ends the burst before that symbol is written */
+/* On its trigger beat the check precedes the write, and a failed block ends the burst before that symbol is written */
 static void data_beat(cbd_demod *d, long long m, long long index, uint32_t tau) {
   if (d->pilot_wait) {
     d->pilot_wait = 0;
