@@ -523,11 +523,44 @@ The block fails when one of these rules applies, tested in this order:
 2. c0 is below the loss threshold.
 3. The best r is not 0. The block was found at another rotation, which sets the slip field of the header.
 
-The pilot threshold enters rule 1 only. On the trigger beat the check is made first. A failed check ends the burst as LOST with 256b data symbols, and the trigger symbol is not written. After a passed check the trigger symbol counts as data symbol 256b, and the payload test follows as for any data symbol.
+The pilot threshold enters rule 1 only. On the trigger beat the check follows the slip watch (see Slip watch) and comes before the data write. A failed check ends the burst as LOST with 256b data symbols, and the trigger symbol is not written. After a passed check the trigger symbol counts as data symbol 256b, and the payload test follows as for any data symbol.
 
 The check is never made when the trigger symbol does not arrive. If the next job of the context is void, or an abort comes first, the burst ends as OVERRUN with 256b data symbols, the block unchecked and the slip field 0.
 
 A block that fails holds a timing or carrier slip somewhere between it and the previous check, so no data symbol after that check can be trusted, and the burst ends as LOST rather than as OK with a wrong stretch of data. A block at another rotation fails even when its c0 stays below the pilot threshold. A BPSK slip of 180 degrees after the third pilot symbol, for example, gives c0 = 40 at r = 2, which would otherwise pass and leave every later data symbol inverted in an OK record. For OQPSK the other alignment is a half-symbol slip. A rotation cannot undo it, and at offset 0 the pilot correlation still reaches about half its nominal value, above the loss threshold, so without rule 1 such a burst ended as OK with about half its bits wrong (``curves``).
+
+Slip watch
+^^^^^^^^^^
+
+A payload of 256 data symbols or fewer has no pilot block, and nothing checks the data after the last block of a longer one. Frame sync therefore watches the timing of a locked burst and ends it as LOST when the timing slides. Each symbol beat carries its index n and the tau its step started from (see Symbols out). While the timing holds, ``tau - 2^18 n`` moves only by the loop's small corrections, so frame sync keeps that difference as a reference and tests how far it has moved.
+
+- The reference ``W = tau - 2^18 n mod 2^32`` is taken on the beat that takes the UW, and again on the trigger beat of every passed pilot check.
+- Every later symbol beat of the context forms ``e = tau - 2^18 n - W mod 2^32`` as a 32-bit signed value. Pilot symbols and trigger beats are included. Job-end beats and tokens are not.
+- A beat with ``e > 81920`` or ``e < -81920`` ends the burst as LOST. The bound is 1.25 MF samples (5/16 symbol).
+
+On a symbol beat after lock the watch is tested first, before the pilot check and before the data write and payload test. A trigger beat is therefore tested against the reference from before its check, and a passed check then takes the new reference from that same beat. The beat that takes the UW is not tested, so a payload of one symbol is never tested.
+
+A burst ended by the watch holds the data symbols written before its reference beat. That is none when the reference is the lock, and 256b when it is the check of pilot block b. The symbol of the failing beat is not written, the slip field is 0, and the timestamp, rotation, frequency and Es/N0 are those of any locked burst. Per context frame sync keeps W (32 bits) and the number of passed checks (3 bits, 0 to 7) in one more state word. Only bits 13:0 of n enter ``2^18 n mod 2^32``, so the test is a 32-bit three-input sum and a compare with a constant, which fits one pipeline stage.
+
+The bound lies between the timing wander of right bursts and a slide. A symbol clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 over the 272 steps between two references. A half-symbol slide of the OQPSK loops moves it by 131,072. We measured the largest ``|e|`` of each burst on a trial model that kept the reference but did not end the burst:
+
+=======================================================  ==========  ==========  ===========
+Largest ``|e|`` of a burst                               BPSK        QPSK        OQPSK
+=======================================================  ==========  ==========  ===========
+right record, ``curves-short``                           67,279      58,749      84,654
+right record, BER runs of ``curves``                     61,600      53,310      170,757
+OK with a wrong payload, ``curves-short``                none        15,850      523,300
+wrong-payload records above 81,920, ``curves-short``     none        0 of 4      32 of 102
+=======================================================  ==========  ==========  ===========
+
+The trial did not record the phase runs of ``curves``. Three right OQPSK bursts of the BER runs exceeded the bound. Their ``|e|`` grew steadily over the first 90 to 130 data symbols, as it does when the timing is still pulling in at lock.
+
+With the watch ``curves-short`` gives 0, 4 and 70 records with status OK and a wrong payload in BPSK, QPSK and OQPSK, where it gave 0, 4 and 102. The 32 it ends as LOST all have 256-symbol payloads, and their error runs were classed as 21 timing slips, 8 carrier slips and 3 locks in the wrong pairing or rotation. It also ends one right record as LOST (OQPSK at 2,400 baud and 5 dB, 256 symbols). In ``curves`` the BER losses at 1e-3 and the BPSK UW lock at 6 dB are those of the model without the watch, because every acquisition burst and every BPSK and QPSK burst of the BER runs ends as it did without the watch, and OQPSK still misses its BER target. Three right OQPSK records of the BER runs end as LOST (4,800 baud, two at 6 dB and one at 8.25 dB). A further 41 OQPSK bursts that a failed pilot block ended as LOST now end one block earlier, with 256 fewer data symbols, which raises the OQPSK BER by up to 2% at most points.
+
+The watch cannot see every error run that starts after lock:
+
+- A jump of the received signal by half a symbol leaves the OQPSK loops where they are, on the other pairing, so tau does not move (``model-decode-oqpsk-timing-step``, a known issue). Only a pilot block sees it.
+- An OQPSK lock in the wrong pairing needs no later timing motion, and neither does a carrier slip of a quarter turn, such as the QPSK slips at 4 dB.
 
 Record unit
 -----------
@@ -770,7 +803,7 @@ speed with all 32 backlogged                       2.42x        2.48x
 
 Clock gating adds no cycle, because every domain opens in the cycle its work arrives (see "Wake-up"). A domain that closes between two jobs of a context reopens when the next token is offered, and the stage counts above hold unchanged. If a domain enable does not meet timing and is registered instead, the domain's readies wait for the registered enable, and a token waits one cycle at that stage. With all four stages registered a job takes four more cycles, which gives 692 cycles at 4,800 baud, 346 cycles per input sample and 2.41 times real time with 32 contexts. Pulses must keep same-cycle enables in every case, because they are never held off.
 
-Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 11 state words of a context adds 12 and 11 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` jobs of four symbols took 41 cycles on average and 122 at most, and the longest were jobs that take the UW.
+Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 12 state words of a context adds 13 and 12 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` jobs of four symbols took 41 cycles on average and 122 at most, and the longest were jobs that take the UW.
 
 The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
@@ -801,7 +834,7 @@ scanner FFT work            256 x 32      1P 256x32
 scanner history             1024 x 32     1P 1024x32
 scanner sum, floor and hot  256 x 74      1P 256x64 pairs
 context state               per unit      256 and 512-deep macros
-frame-sync state            32 x 11 x 64  1P 512x64
+frame-sync state            32 x 12 x 64  1P 512x64
 ==========================  ============  ======================
 
-Per context the frame-sync state holds the 48-beat soft window (384 bits, 12,288 bits for 32 contexts), the held UW candidate (63 bits: valid, taken-next, c, alignment, rotation, the tau of its beat and the Q before its window) and the burst settings and results (256 bits). These fill 11 words, and a context takes 16 addresses, so the macro is 512 deep with 5 words of each context unused.
+Per context the frame-sync state holds the 48-beat soft window (384 bits, 12,288 bits for 32 contexts), the held UW candidate (63 bits: valid, taken-next, c, alignment, rotation, the tau of its beat and the Q before its window), the burst settings and results (256 bits) and the slip watch reference with its count of passed checks (35 bits). These fill 12 words, and a context takes 16 addresses, so the macro is 512 deep with 4 words of each context unused.
