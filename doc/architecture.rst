@@ -540,7 +540,7 @@ A payload of 256 data symbols or fewer has no pilot block, and nothing checks th
 
 On a symbol beat after lock the watch is tested first, before the pilot check and before the data write and payload test. A trigger beat is therefore tested against the reference from before its check, and a passed check then takes the new reference from that same beat. The beat that takes the UW is not tested, so a payload of one symbol is never tested.
 
-A burst ended by the watch holds the data symbols written before its reference beat. That is none when the reference is the lock, and 256b when it is the check of pilot block b. The symbol of the failing beat is not written, the slip field is 0, and the timestamp, rotation, frequency and Es/N0 are those of any locked burst. Per context frame sync keeps W (32 bits) and the number of passed checks (3 bits, 0 to 7) in one more state word. Only bits 13:0 of n enter ``2^18 n mod 2^32``, so the test is a 32-bit three-input sum and a compare with a constant, which fits one pipeline stage.
+A burst ended by the watch holds the data symbols written before the failing beat, as a burst ended by a failed pilot block does. The symbol of the failing beat is not written, the slip field is 0, and the timestamp, rotation, frequency and Es/N0 are those of any locked burst. Per context frame sync keeps W (32 bits) in one more state word. Only bits 13:0 of n enter ``2^18 n mod 2^32``, so the test is a 32-bit three-input sum and a compare with a constant, which fits one pipeline stage.
 
 The bound lies between the timing wander of right bursts and a slide. A symbol clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 over the 272 steps between two references. A half-symbol slide of the OQPSK loops moves it by 131,072. We measured the largest ``|e|`` of each burst on a trial model that kept the reference but did not end the burst:
 
@@ -555,7 +555,7 @@ wrong-payload records above 81,920, ``curves-short``     none        0 of 4     
 
 The trial did not record the phase runs of ``curves``. Three right OQPSK bursts of the BER runs exceeded the bound. Their ``|e|`` grew steadily over the first 90 to 130 data symbols, as it does when the timing is still pulling in at lock.
 
-With the watch ``curves-short`` gives 0, 4 and 70 records with status OK and a wrong payload in BPSK, QPSK and OQPSK, where it gave 0, 4 and 102. The 32 it ends as LOST all have 256-symbol payloads, and their error runs were classed as 21 timing slips, 8 carrier slips and 3 locks in the wrong pairing or rotation. It also ends one right record as LOST (OQPSK at 2,400 baud and 5 dB, 256 symbols). In ``curves`` the BER losses at 1e-3 and the BPSK UW lock at 6 dB are those of the model without the watch, because every acquisition burst and every BPSK and QPSK burst of the BER runs ends as it did without the watch, and OQPSK still misses its BER target. Three right OQPSK records of the BER runs end as LOST (4,800 baud, two at 6 dB and one at 8.25 dB). A further 41 OQPSK bursts that a failed pilot block ended as LOST now end one block earlier, with 256 fewer data symbols, which raises the OQPSK BER by up to 2% at most points.
+With the watch ``curves-short`` gives 0, 4 and 70 records with status OK and a wrong payload in BPSK, QPSK and OQPSK, where it gave 0, 4 and 102. The 32 it ends as LOST all have 256-symbol payloads, and their error runs were classed as 21 timing slips, 8 carrier slips and 3 locks in the wrong pairing or rotation. It also ends one right record as LOST (OQPSK at 2,400 baud and 5 dB, 256 symbols). In ``curves`` the BER losses at 1e-3 and the BPSK UW lock at 6 dB are those of the model without the watch, because every acquisition burst and every BPSK and QPSK burst of the BER runs ends as it did without the watch, and OQPSK still misses its BER target. Three right OQPSK records of the BER runs end as LOST (4,800 baud, two at 6 dB and one at 8.25 dB). A further 41 OQPSK bursts that a failed pilot block ended as LOST now end as LOST earlier, on the beat where the watch trips, with the data symbols written before it.
 
 The watch cannot see every error run that starts after lock:
 
@@ -837,4 +837,4 @@ context state               per unit      256 and 512-deep macros
 frame-sync state            32 x 12 x 64  1P 512x64
 ==========================  ============  ======================
 
-Per context the frame-sync state holds the 48-beat soft window (384 bits, 12,288 bits for 32 contexts), the held UW candidate (63 bits: valid, taken-next, c, alignment, rotation, the tau of its beat and the Q before its window), the burst settings and results (256 bits) and the slip watch reference with its count of passed checks (35 bits). These fill 12 words, and a context takes 16 addresses, so the macro is 512 deep with 4 words of each context unused.
+Per context the frame-sync state holds the 48-beat soft window (384 bits, 12,288 bits for 32 contexts), the held UW candidate (63 bits: valid, taken-next, c, alignment, rotation, the tau of its beat and the Q before its window), the burst settings and results (256 bits) and the slip watch reference W (32 bits). These fill 12 words, and a context takes 16 addresses, so the macro is 512 deep with 4 words of each context unused.

@@ -102,7 +102,7 @@ Word          Bits      Field
 
 The timestamp is the sample count, with fraction, at which the centre of the first unique-word symbol passed the input. It is zero when the record has no UW lock. A burst that ends as OVERRUN while a UW candidate waits for the next symbol beat has no UW lock. The frequency is the DDS word in use at the end of the burst, that is the scanner's coarse estimate plus the data-aided correction. Es/N0 is zero without UW lock and in builds without the estimator. Catch-up samples is the number of samples written between the allocation of the context and the first moment its backlog fell below one job, and 0 for a burst that never got there. It is always below 2^20. It depends on the cycle timing of the whole block, so a testbench checks it against a bound, not against a model value.
 
-Soft values are 4-bit two's complement. The quantizer has no zero level: a value v stands for v + 1/2 in steps of a quarter of the nominal amplitude, so the range is -8 to +7 and the sign bit is the hard decision. BPSK gives one value per data symbol. QPSK and OQPSK give two per data symbol, I first. Values are packed in order and the last word is padded with zero nibbles. Pilot symbols are not sent. A value of 0 or more stands for bit 0 (symbol +1) and a negative value for bit 1, after the rotation of the burst. A record with status NO_UW, or OVERRUN before UW lock, holds no soft values. A LOST record from a failed pilot check holds the data symbols before that pilot block. A LOST record from the slip watch holds the data symbols before the last passed pilot check, and none when no check has passed.
+Soft values are 4-bit two's complement. The quantizer has no zero level: a value v stands for v + 1/2 in steps of a quarter of the nominal amplitude, so the range is -8 to +7 and the sign bit is the hard decision. BPSK gives one value per data symbol. QPSK and OQPSK give two per data symbol, I first. Values are packed in order and the last word is padded with zero nibbles. Pilot symbols are not sent. A value of 0 or more stands for bit 0 (symbol +1) and a negative value for bit 1, after the rotation of the burst. A record with status NO_UW, or OVERRUN before UW lock, holds no soft values. A LOST record from a failed pilot check holds the data symbols before that pilot block. A LOST record from the slip watch holds the data symbols written before the beat on which the watch tripped.
 
 The UW is searched in the symbols of index below ``UW_LIMIT``. A burst with no UW candidate by then ends as NO_UW at symbol ``UW_LIMIT``. A candidate that waits for the next symbol beat when the limit is reached can still be replaced once, and the UW is then taken by symbol ``UW_LIMIT + 1`` at the latest (see ``architecture.rst``, "UW search").
 
@@ -113,7 +113,7 @@ The pilot check (see ``architecture.rst``, Payload and pilots) vouches for the p
 
 The slip watch (see ``architecture.rst``, Slip watch) ends a burst as LOST when its timing moves more than 5/16 symbol from where it was at lock or at the last passed check, also where no pilot block follows. It cannot see a carrier slip without a timing slide, an OQPSK lock in the wrong pairing, or a jump of the received signal by half a symbol, so an OK record without a pilot block after its last data symbol can still hold a wrong stretch of data.
 
-In a LOST record from a failed pilot check the data symbols after the last passed check are not verified either.
+In a LOST record the data symbols after the last passed check, or after the lock, are not verified either.
 
 Records leave whole and one at a time. Their order is the order in which the bursts finished, which is free with respect to their detection order and their contexts. A testbench matches records by timestamp and frequency.
 

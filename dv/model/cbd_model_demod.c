@@ -124,7 +124,6 @@ struct cbd_demod {
   int pilot_count;
   int pilot_wait;
   uint32_t slip_reference; /* tau - 2^18 index at lock or the last passed pilot check */
-  int slip_count;          /* data symbols written before that beat */
   long long timestamp;
   int fraction;
   int esn0;
@@ -555,7 +554,6 @@ static int pilot_failed(cbd_demod *d, long long first) {
 
 static void slip_reference(cbd_demod *d, long long index, uint32_t tau) {
   d->slip_reference = tau - ((uint32_t)index << 18);
-  d->slip_count = d->data_count;
 }
 
 static int slipped(const cbd_demod *d, long long index, uint32_t tau) {
@@ -599,8 +597,6 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
     if (!uw_search(d, index, tau)) return;
     slip_reference(d, index, tau);
   } else if (slipped(d, index, tau)) {
-    /* data since the reference beat may follow the slip, so the record is cut back to it */
-    d->data_count = d->slip_count;
     finish(d, STATUS_LOST);
     return;
   }
