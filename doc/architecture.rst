@@ -538,11 +538,11 @@ A payload of 256 data symbols or fewer has no pilot block, and nothing checks th
 - Every later symbol beat of the context forms ``e = tau - 2^18 n - W mod 2^32`` as a 32-bit signed value. Pilot symbols and trigger beats are included. Job-end beats and tokens are not.
 - A beat with ``e > 81920`` or ``e < -81920`` ends the burst as LOST. The bound is 1.25 MF samples (5/16 symbol).
 
-On a symbol beat after lock the watch is tested first, before the pilot check and before the data write and payload test. A trigger beat is therefore tested against the reference from before its check, and a passed check then takes the new reference from that same beat. The beat that takes the UW is not tested, so a payload of one symbol is never tested.
+On a symbol beat after lock the watch is tested first, before the pilot check and before the data write and payload test. A trigger beat is therefore tested against the reference from before its check, and a passed check then takes the new reference from that same beat. The beat that takes the UW is not tested, so a payload of one symbol is never tested. A burst that has finished is not tested again, because frame sync drops the later beats of a finished context until its next init, as it does for every finish.
 
 A burst ended by the watch holds the data symbols written before the failing beat, as a burst ended by a failed pilot block does. The symbol of the failing beat is not written, the slip field is 0, and the timestamp, rotation, frequency and Es/N0 are those of any locked burst. Per context frame sync keeps W (32 bits) in one more state word. Only bits 13:0 of n enter ``2^18 n mod 2^32``, so the test is a 32-bit three-input sum and a compare with a constant, which fits one pipeline stage.
 
-The bound lies between the timing wander of right bursts and a slide. A symbol clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 over the 272 steps between two references. A half-symbol slide of the OQPSK loops moves it by 131,072. We measured the largest ``|e|`` of each burst on a trial model that kept the reference but did not end the burst:
+A symbol clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 over the 272 steps between two references, and a half-symbol slide of the OQPSK loops moves it by 131,072. The wander of right bursts is several times the drift of a clock offset. It comes from the jitter of the tracking loop at the lowest Eb/N0 of the runs and from timing that is still pulling in at lock, and we have no closed-form figure for it, so the bound is set from the measured distribution below. It does not separate right bursts from slides completely. A right OQPSK burst whose timing still pulls in at lock can pass it, and a slide that stops short of it is not seen. We measured the largest ``|e|`` of each burst on a trial model that kept the reference but did not end the burst:
 
 =======================================================  ==========  ==========  ===========
 Largest ``|e|`` of a burst                               BPSK        QPSK        OQPSK
