@@ -68,7 +68,7 @@ module cbd_frame_sync #(
   localparam int unsigned LevelW = MfW - SoftShift;  // d >>> 10 before the clamp
   localparam int unsigned AlignBit = 2;  // of the search field after lock
   localparam int unsigned WordW = 64;
-  localparam int unsigned Words = 11;
+  localparam int unsigned Words = 12;
   localparam int unsigned WordIdxW = $clog2(Words);
   localparam int unsigned CorrW = 11;
   localparam int unsigned HeldCorrW = 10;  // a held c passed c >= T, so it lies in 0 to 512
@@ -85,12 +85,20 @@ module cbd_frame_sync #(
   localparam logic [TsOffsetW-1:0] Delay4800 = 19584;
   localparam logic [TsOffsetW-1:0] Delay2400 = 34944;
 
+  // Tau steps by 2^18 per symbol, so only bits 13:0 of the index reach the slip watch
+  localparam int unsigned StepShift = 18;
+  localparam int unsigned StepIndexW = 32 - StepShift;
+  localparam logic signed [31:0] SlipBound = 32'sd81920;  // 1.25 MF samples
+
   // TYPES
 
   typedef logic [PairW-1:0] pair_t;
 
-  // Per-context state, eleven RAM words. Word w is bits 64 w + 63 to 64 w.
+  // Per-context state, twelve RAM words. Word w is bits 64 w + 63 to 64 w.
   typedef struct packed {
+    // Word 11
+    logic [31:0]             watch_spare;
+    logic [31:0]             slip_reference;  // tau - 2^18 n at lock or the last passed check
     // Word 10
     logic [7:0]              loss_thr;
     logic [11:0]             uw_limit;
@@ -114,21 +122,21 @@ module cbd_frame_sync #(
     // Words 8 and 7
     logic [PhaseW-1:0]       freq;
     logic signed [EsnoW-1:0] esn0;
-    logic                    slip;           // ended at a pilot block at another rotation
-    logic                    pilot_due;      // block complete, checked on the next symbol
+    logic                    slip;            // ended at a pilot block at another rotation
+    logic                    pilot_due;       // block complete, checked on the next symbol
     logic [5:0]              spare;
-    logic [TsW-1:0]          timestamp;      // 256 S0 until lock
+    logic [TsW-1:0]          timestamp;       // 256 S0 until lock
     // Word 6, the UW candidate waiting for the next symbol beat
     logic                    held;
-    logic                    held_final;     // held at or above the limit, taken next
+    logic                    held_final;      // held at or above the limit, taken next
     logic [HeldCorrW-1:0]    held_corr;
     logic                    held_skewed;
     logic [1:0]              held_rotation;
     logic [31:0]             held_tau;
-    logic [MfW-1:0]          held_before_q;  // d Q of the beat before its window
+    logic [MfW-1:0]          held_before_q;   // d Q of the beat before its window
     logic                    held_spare;
     // Words 5 to 0
-    pair_t [WindowLen-1:0]   window;         // soft pairs {Q, I}, newest in entry 0
+    pair_t [WindowLen-1:0]   window;          // soft pairs {Q, I}, newest in entry 0
   } ctx_state_t;
 
   typedef enum logic [3:0] {
@@ -414,6 +422,16 @@ module cbd_frame_sync #(
     assign replaced_q  = '0;
   end
 
+  // SLIP WATCH
+
+  logic        [31:0] beat_reference;  // tau - 2^18 n of the current beat
+  logic signed [31:0] deviation;
+  logic               slipped;
+
+  assign beat_reference = beat_q.tau - {beat_q.index[StepIndexW-1:0], StepShift'(0)};
+  assign deviation = beat_reference - st_q.slip_reference;
+  assign slipped = deviation > SlipBound || deviation < -SlipBound;
+
   // CONTROL
 
   assign beat_take = beat_valid_i && beat_ready_o;
@@ -528,6 +546,12 @@ module cbd_frame_sync #(
                 ring_write = 1'b1;
               end
             end
+          end else if (slipped) begin
+            // The watch comes ahead of the pilot check, so a trigger beat is tested against the
+            // reference from before its check
+            st_d.finished = 1'b1;
+            status_d      = cbd_pkg::StatusLost;
+            end_pending_d = 1'b1;
           end else if (st_q.pilot_due) begin
             state_d = StCorrelate;
           end else if (st_q.in_pilot) begin
@@ -589,6 +613,11 @@ module cbd_frame_sync #(
           end else begin
             data_take = 1'b1;
           end
+        end
+
+        // Slip reference at lock and at every passed check
+        if (take || (st_q.locked && !pilot_fail)) begin
+          st_d.slip_reference = beat_reference;
         end
       end
 
@@ -923,6 +952,35 @@ module cbd_frame_sync #(
   one_finish_a :
   assert property (finish_valid_o |-> !finished_shadow_q[ctx_q])
   else $error("cbd_frame_sync: second finish for context %0d", ctx_q);
+
+  // SLIP WATCH
+
+  watch_no_write_a :
+  assert property (state_q == StSymbol && st_q.locked && !st_q.finished && slipped |=>
+                   !rec_write_o && state_q == StRun && st_q.finished &&
+                   status_q == cbd_pkg::StatusLost && !st_q.slip)
+  else $error("cbd_frame_sync: context %0d went on past a beat that failed the slip watch", ctx_q);
+
+  watch_after_lock_a :
+  assert property (state_q == StSymbol && !st_q.finished && st_d.finished &&
+                   status_d == cbd_pkg::StatusLost |-> st_q.locked)
+  else $error("cbd_frame_sync: context %0d ended as LOST before lock", ctx_q);
+
+  reference_at_take_a :
+  assert property (take |=> st_q.slip_reference == $past(beat_reference))
+  else $error("cbd_frame_sync: slip reference of context %0d not taken at lock", ctx_q);
+
+  reference_at_check_a :
+  assert property (state_q == StDecide && st_q.locked && !pilot_fail |=>
+                   st_q.slip_reference == $past(
+      beat_reference
+  ))
+  else $error("cbd_frame_sync: slip reference of context %0d not taken at a passed check", ctx_q);
+
+  reference_only_at_decide_a :
+  assert property (state_q != StIdle && state_q != StLoad &&
+                   st_d.slip_reference != st_q.slip_reference |-> state_q == StDecide)
+  else $error("cbd_frame_sync: slip reference of context %0d moved outside a decide step", ctx_q);
 `endif
 
 endmodule
