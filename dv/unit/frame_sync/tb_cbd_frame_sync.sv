@@ -194,6 +194,7 @@ module tb_cbd_frame_sync;
     int held_alignment;
     int held_rotation;
     logic [31:0] held_tau;
+    logic [31:0] slip_reference;  // tau - 2^18 n at lock or the last passed pilot check
 
     function new(token_t tok);
       cfg = tok.cfg;
@@ -204,6 +205,19 @@ module tb_cbd_frame_sync;
 
     function bit two_components();
       return Cfg.enable_qpsk && cfg.mode != ModeBpsk;
+    endfunction
+
+    // SLIP WATCH
+
+    function void take_reference(back_beat_t b);
+      slip_reference = b.tau - (32'(b.index) << 18);
+    endfunction
+
+    // Deviation as a signed 32-bit value, outside -81920 to 81920 ends the burst
+    function bit slipped(back_beat_t b);
+      int deviation;
+      deviation = int'(b.tau - (32'(b.index) << 18) - slip_reference);
+      return deviation > 81920 || deviation < -81920;
     endfunction
 
     function bit oqpsk();
@@ -379,6 +393,7 @@ module tb_cbd_frame_sync;
   int failed_rule[int];  // pilot rule that ended the burst, by burst
   int held_index[int];  // symbol index of the last candidate held, by burst
   int replacements[int];  // held candidates replaced, by burst
+  int watch_index[int];  // symbol index on which the slip watch ended the burst, by burst
 
   function automatic header_t model_header(int ctx);
     header_t h;
@@ -489,9 +504,16 @@ module tb_cbd_frame_sync;
     m.soft_b.push_back(m.two_components() ? soft_of(b.value.q) : 0);
     m.dero_i.push_back(b.value.i);
     m.dero_q.push_back(b.value.q);
-    if (!m.locked && !model_search(ctx, burst, b)) return;
+    if (!m.locked) begin
+      if (!model_search(ctx, burst, b)) return;
+      m.take_reference(b);
+    end else if (m.slipped(b)) begin
+      watch_index[burst] = int'(b.index);
+      model_finish(ctx, StatusLost);
+      return;
+    end
 
-    // The check comes first on the beat after the block, and a failed block ends the burst
+    // The check follows the watch on the beat after the block, and a failed block ends the burst
     // before that symbol is written
     if (m.pilot_due) begin
       int rule;
@@ -506,6 +528,7 @@ module tb_cbd_frame_sync;
         model_finish(ctx, StatusLost);
         return;
       end
+      m.take_reference(b);
     end
 
     m.pair(m.alignment, m.soft_a.size() - 1, si, sq, di, dq);
@@ -597,6 +620,10 @@ module tb_cbd_frame_sync;
     int shift_data;  // data symbol at which a beat is added or dropped, -1 for none
     int beat_shift;  // +1 for an added beat, -1 for a dropped data symbol
     int skew_data;  // data symbol from which OQPSK beats are paired as in alignment 1, -1 for none
+    bit skew_keeps_tau;  // those beats keep the tau of alignment 0, as after a signal jump
+    int slides;  // tau steps in use
+    int slide_beat[3];  // payload beat from which the tau moves, 0 for the beat that takes the UW
+    int slide_tau[3];  // tau offset from that beat on, replacing the one before
     int weak_amplitude;  // zero for no signal
     int noise;  // peak of the uniform noise per component
     int amplitude;  // per component, zero for the nominal 4096 or 2896
@@ -634,6 +661,7 @@ module tb_cbd_frame_sync;
     logic [31:0] want_freq;  // DDS word of the job in which the burst ends
     int want_held;  // index of the last UW candidate held, -1 when only the model decides
     int want_replacements;  // -1 when only the model decides
+    int want_watch;  // payload beat on which the slip watch ends the burst, -1 for none
   } burst_t;
 
   typedef struct {back_beat_t beats[$];} job_t;
@@ -743,6 +771,7 @@ module tb_cbd_frame_sync;
 
     int amp;
     int end_position;
+    int data_first;  // beat that takes the UW
 
     b = bursts[id];
     two = (b.mode != ModeBpsk);
@@ -768,6 +797,7 @@ module tb_cbd_frame_sync;
 
     // Unique word, or data when the burst has none
     uw_first_index[id] = first + xi.size();
+    data_first = xi.size() + 32;
     for (int k = 0; k < 32; k++) begin
       int u;
       int uq;
@@ -888,6 +918,7 @@ module tb_cbd_frame_sync;
     // In alignment 1 a symbol's pair is complete one beat later, with its Q
     if (b.skewed) end_position++;
     end_position += b.end_shift;
+    if (b.want_watch >= 0) end_position = data_first + b.want_watch;
 
     // DDS word of the job in which the burst ends, one step per symbol job
     if (!b.send_uw || b.want_status == StatusNoUw) end_position = b.uw_limit - first;
@@ -936,19 +967,30 @@ module tb_cbd_frame_sync;
       for (int k = 0; k < per_job && beat < count; k++) begin
         back_beat_t s;
         int index;
+        int slide;
+        bit late;
         s = '0;
         s.kind = BackSymbol;
         s.tok = make_token(TokJob, b.ctx, b);
         index = first + beat;
         s.index = SymbolW'(index);
+        slide = 0;
+        for (int k = 0; k < b.slides; k++) begin
+          if (beat - data_first >= b.slide_beat[k]) slide = b.slide_tau[k];
+        end
         // The I of the symbol at index n is centred on MF sample 4 n, its OQPSK Q two later. Half
         // a symbol late, a beat carries the negated Q of one symbol and the I of the next.
-        if (b.skewed || (skew_beat >= 0 && beat >= skew_beat)) begin
+        late = b.skewed || (skew_beat >= 0 && beat >= skew_beat);
+        if (b.skewed || (late && !b.skew_keeps_tau)) begin
           s.tau = 32'(4 * index + 2) << 16;
+        end else begin
+          s.tau = 32'(4 * ((b.mode == ModeOqpsk) ? index + 1 : index)) << 16;
+        end
+        s.tau += 32'(slide);
+        if (late) begin
           s.value.i = 16'(saturate16((beat > 0) ? -int'(symbols[beat-1].q) : -amp));
           s.value.q = symbols[beat].i;
         end else begin
-          s.tau   = 32'(4 * ((b.mode == ModeOqpsk) ? index + 1 : index)) << 16;
           s.value = symbols[beat];
         end
         job.beats.push_back(s);
@@ -1014,6 +1056,9 @@ module tb_cbd_frame_sync;
     b.shift_data = -1;
     b.beat_shift = 0;
     b.skew_data = -1;
+    b.skew_keeps_tau = 1'b0;
+    b.slides = 0;
+    b.want_watch = -1;
     b.weak_amplitude = 0;
     b.noise = 300;
     b.amplitude = 0;
@@ -1439,13 +1484,14 @@ module tb_cbd_frame_sync;
     b.start = 64'hD0_0000;
     bursts.push_back(b);
     if (Cfg.enable_qpsk) begin
-      // Half a symbol slipped before block 0, so the block is found in the other alignment
+      // The loops slip half a symbol before block 0, which moves tau by -131072 on data symbol
+      // 200, so the slip watch ends the burst there
       b = default_burst("oqpsk half-symbol slip before block 0", 8, ModeOqpsk, Rate4800);
       b.payload = 300;
       b.skew_data = 200;
-      b = lost_at(b, 0, 1);
-      b.unchecked_first = 199;
-      b.unchecked_last = 255;
+      b.want_status = StatusLost;
+      b.want_symbols = 200;
+      b.want_watch = 200;
       b.start = 64'hE0_0000;
       bursts.push_back(b);
     end
@@ -1555,6 +1601,126 @@ module tb_cbd_frame_sync;
       b.want_replacements = 1;
       b.check_bits = 1'b0;
       b.start = 64'hF4_0000;
+      bursts.push_back(b);
+    end
+
+    // SLIP WATCH
+
+    // One past the bound either way ends the burst on that beat, with the data symbols before it
+    b = default_burst("slip watch, slide to +81921", 18, ModeBpsk, Rate4800);
+    b.slides = 1;
+    b.slide_beat[0] = 50;
+    b.slide_tau[0] = 81921;
+    b.want_status = StatusLost;
+    b.want_symbols = 50;
+    b.want_watch = 50;
+    b.start = 64'h100_0000;
+    bursts.push_back(b);
+    b = default_burst("slip watch, slide to -81921", 19, Cfg.enable_qpsk ? ModeQpsk : ModeBpsk,
+                      Rate2400);
+    b.slides = 1;
+    b.slide_beat[0] = 71;
+    b.slide_tau[0] = -81921;
+    b.want_status = StatusLost;
+    b.want_symbols = 71;
+    b.want_watch = 71;
+    b.start = 64'h110_0000;
+    bursts.push_back(b);
+
+    // Exactly at the bound on both sides
+    b = default_burst("slip watch, slides to +81920 and -81920", 20, ModeBpsk, Rate2400);
+    b.slides = 2;
+    b.slide_beat[0] = 30;
+    b.slide_tau[0] = 81920;
+    b.slide_beat[1] = 60;
+    b.slide_tau[1] = -81920;
+    b.start = 64'h120_0000;
+    bursts.push_back(b);
+
+    // Slides on the trigger beat (payload beat 272) and inside block 0. The trigger beat is
+    // tested against the reference from lock, so its pilot check is never made and the trigger
+    // symbol is not written.
+    b = default_burst("slip watch, slide on the trigger beat", 21, ModeBpsk, Rate4800);
+    b.payload = 300;
+    b.slides = 1;
+    b.slide_beat[0] = 272;
+    b.slide_tau[0] = 81921;
+    b.want_status = StatusLost;
+    b.want_symbols = 256;
+    b.want_watch = 272;
+    b.start = 64'h130_0000;
+    bursts.push_back(b);
+    b = default_burst("slip watch, slide inside block 0", 22, ModeBpsk, Rate2400);
+    b.payload = 300;
+    b.slides = 1;
+    b.slide_beat[0] = 261;
+    b.slide_tau[0] = -100000;
+    b.want_status = StatusLost;
+    b.want_symbols = 256;
+    b.want_watch = 261;
+    b.start = 64'h140_0000;
+    bursts.push_back(b);
+
+    // A passed check takes the reference from its trigger beat. Here the tau stands 120000 from
+    // the lock after the trigger beat but only 60000 from the trigger beat, so the burst ends as OK.
+    b = default_burst("slip watch, passed check re-references", 23, ModeBpsk, Rate4800);
+    b.payload = 400;
+    b.want_symbols = 400;
+    b.slides = 2;
+    b.slide_beat[0] = 100;
+    b.slide_tau[0] = 60000;
+    b.slide_beat[1] = 273;
+    b.slide_tau[1] = 120000;
+    b.start = 64'h150_0000;
+    bursts.push_back(b);
+
+    // The trigger beat alone stands at +60000, and the beats after it at -30000, which is
+    // within the bound from the lock but 90000 from the new reference
+    b = default_burst("slip watch, slide after a passed check", 24, ModeBpsk, Rate2400);
+    b.payload = 400;
+    b.slides = 2;
+    b.slide_beat[0] = 272;
+    b.slide_tau[0] = 60000;
+    b.slide_beat[1] = 273;
+    b.slide_tau[1] = -30000;
+    b.want_status = StatusLost;
+    b.want_symbols = 257;
+    b.want_watch = 273;
+    b.start = 64'h160_0000;
+    bursts.push_back(b);
+
+    // The beat that takes the UW is not tested and sets the reference. Its tau is far from the
+    // preamble's and from zero, and wraps past 2^32 at symbol 234.
+    b = default_burst("slip watch, beat that takes the UW", 25, ModeBpsk, Rate4800);
+    b.slides = 2;
+    b.slide_beat[0] = -40;
+    b.slide_tau[0] = 300000;
+    b.slide_beat[1] = 0;
+    b.slide_tau[1] = -(234 << 18);
+    b.start = 64'h170_0000;
+    bursts.push_back(b);
+    b = default_burst("slip watch, payload of one symbol", 26, ModeBpsk, Rate2400);
+    b.payload = 1;
+    b.want_symbols = 1;
+    b.slides = 2;
+    b.slide_beat[0] = 0;
+    b.slide_tau[0] = 1000000;
+    b.slide_beat[1] = 1;
+    b.slide_tau[1] = -1000000;
+    b.start = 64'h180_0000;
+    bursts.push_back(b);
+
+    // A jump of the signal by half a symbol leaves tau in place. The watch cannot see it, and
+    // block 0 is found in the other alignment.
+    if (Cfg.enable_qpsk) begin
+      b = default_burst("oqpsk half-symbol signal jump before block 0", 27, ModeOqpsk, Rate4800);
+      b.payload = 300;
+      b.skew_data = 200;
+      b.skew_keeps_tau = 1'b1;
+      b = lost_at(b, 0, 1);
+      b.unchecked_first = 199;
+      b.unchecked_last = 255;
+      b.start = 64'h190_0000;
       bursts.push_back(b);
     end
   endtask
@@ -1769,6 +1935,26 @@ module tb_cbd_frame_sync;
       end else begin
         check(h.timestamp == '0 && h.fraction == '0 && h.rotation == '0 && h.esn0 == '0, $sformatf(
               "%s: lock fields set without lock", b.name));
+      end
+      if (b.want_watch >= 0) begin
+        check(watch_index.exists(id) && watch_index[id] == uw_first_index[id] + 32 + b.want_watch,
+              $sformatf(
+              "%s: model's slip watch ended the burst at symbol %0d, want %0d",
+              b.name,
+              watch_index.exists(
+                  id
+              ) ? watch_index[id] : -1,
+              uw_first_index[id] + 32 + b.want_watch
+              ));
+        check(!failed_rule.exists(id), $sformatf("%s: model made the pilot check", b.name));
+      end else begin
+        check(!watch_index.exists(id), $sformatf(
+              "%s: model's slip watch ended the burst at symbol %0d",
+              b.name,
+              watch_index.exists(
+                  id
+              ) ? watch_index[id] : -1
+              ));
       end
       if (b.want_held >= 0) begin
         check(held_index.exists(id) && held_index[id] == b.want_held, $sformatf(
