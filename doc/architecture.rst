@@ -803,7 +803,7 @@ speed with all 32 backlogged                       2.42x        2.48x
 
 Clock gating adds no cycle, because every domain opens in the cycle its work arrives (see "Wake-up"). A domain that closes between two jobs of a context reopens when the next token is offered, and the stage counts above hold unchanged. If a domain enable does not meet timing and is registered instead, the domain's readies wait for the registered enable, and a token waits one cycle at that stage. With all four stages registered a job takes four more cycles, which gives 692 cycles at 4,800 baud, 346 cycles per input sample and 2.41 times real time with 32 contexts. Pulses must keep same-cycle enables in every case, because they are never held off.
 
-Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 12 state words of a context adds 13 and 12 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` jobs of four symbols took 41 cycles on average and 122 at most, and the longest were jobs that take the UW.
+Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 12 state words of a context adds 13 and 12 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` jobs of four symbols took 38 cycles on average and 123 at most, and the longest were jobs that take the UW.
 
 The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
