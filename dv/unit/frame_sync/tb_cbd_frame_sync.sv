@@ -975,8 +975,8 @@ module tb_cbd_frame_sync;
         index = first + beat;
         s.index = SymbolW'(index);
         slide = 0;
-        for (int k = 0; k < b.slides; k++) begin
-          if (beat - data_first >= b.slide_beat[k]) slide = b.slide_tau[k];
+        for (int j = 0; j < b.slides; j++) begin
+          if (beat - data_first >= b.slide_beat[j]) slide = b.slide_tau[j];
         end
         // The I of the symbol at index n is centred on MF sample 4 n, its OQPSK Q two later. Half
         // a symbol late, a beat carries the negated Q of one symbol and the I of the next.
