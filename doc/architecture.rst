@@ -555,7 +555,7 @@ wrong-payload records above 81,920, ``curves-short``     none        0 of 4     
 
 The trial did not record the phase runs of ``curves``. Three right OQPSK bursts of the BER runs exceeded the bound. Their ``|e|`` grew steadily over the first 90 to 130 data symbols, as it does when the timing is still pulling in at lock.
 
-With the watch ``curves-short`` gives 0, 4 and 70 records with status OK and a wrong payload in BPSK, QPSK and OQPSK, where it gave 0, 4 and 102. The 32 it ends as LOST all have 256-symbol payloads, and their error runs were classed as 21 timing slips, 8 carrier slips and 3 locks in the wrong pairing or rotation. It also ends one right record as LOST (OQPSK at 2,400 baud and 5 dB, 256 symbols). In ``curves`` the BER losses at 1e-3 and the BPSK UW lock at 6 dB are those of the model without the watch, because every acquisition burst and every BPSK and QPSK burst of the BER runs ends as it did without the watch, and OQPSK still misses its BER target. Three right OQPSK records of the BER runs end as LOST (4,800 baud, two at 6 dB and one at 8.25 dB). A further 41 OQPSK bursts that a failed pilot block ended as LOST now end as LOST earlier, on the beat where the watch trips, with the data symbols written before it.
+With the watch ``curves-short`` gives 0, 4 and 70 records with status OK and a wrong payload in BPSK, QPSK and OQPSK, where it gave 0, 4 and 102. The 32 it ends as LOST all have 256-symbol payloads, and their error runs were classed as 21 timing slips, 8 carrier slips and 3 locks in the wrong pairing or rotation. It also ends one right record as LOST (OQPSK at 2,400 baud and 5 dB, 256 symbols). In ``curves`` the BER losses at 1e-3 and the BPSK UW lock at 6 dB are those of the model without the watch, because every acquisition burst and every BPSK and QPSK burst of the BER runs ends as it did without the watch, and OQPSK still misses its BER target, with 4.87e-3 and 5.02e-3 at 9.5 dB at 4,800 and 2,400 baud (4.92e-3 and 5.03e-3 without the watch). A LOST record counts in the BER with every data symbol it does not hold as wrong. Three right OQPSK records of the BER runs end as LOST (4,800 baud, two at 6 dB and one at 8.25 dB). A further 41 OQPSK bursts that a failed pilot block ended as LOST now end as LOST earlier, on the beat where the watch trips, with the data symbols written before it.
 
 The watch cannot see every error run that starts after lock:
 
