@@ -24,6 +24,7 @@
 #define LAG_FIRST 300
 #define CLOCK_LAG_LIMIT 0.01 /* MF samples */
 #define CLOCK_PAYLOAD 2048
+#define SLIP_BOUND 81920 /* tau units */
 
 enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
 static const char *const MODE_NAME[] = {"bpsk", "qpsk", "oqpsk"};
@@ -98,6 +99,7 @@ typedef struct burst_result {
   double phase_sumsq;
   long phase_count;
   int alignment;
+  int lock_index;  /* index of the last UW beat, -1 without lock */
   int burst_symbols;
   unsigned char soft[MAX_PAYLOAD];
   signed char sent_i[MAX_BURST]; /* transmitted symbols from the preamble on, +-1 */
@@ -389,6 +391,7 @@ static void run_burst(const burst_spec *spec, burst_result *out) {
   out->slips = cbd_demod_slips(d);
   cbd_demod_header(d, out->header);
   out->locked = lock_index >= 0;
+  out->lock_index = lock_index;
   out->alignment = alignment;
   for (int n = 0; n < out->symbols && n < MAX_PAYLOAD; n++) out->soft[n] = (unsigned char)cbd_demod_soft(d, n);
   fill_sent(out, h, spec->mode);
@@ -891,6 +894,45 @@ static void slid_curve_burst(const char *run, int mode, int baud, double ebn0, i
          result.slips, decode_failures == failures ? "PASS" : "FAIL");
 }
 
+/* Largest |e| of the slip watch over the data beats of a burst without a pilot block, up to the first beat above
+   the bound. The beat after the last UW beat takes the reference and holds data symbol 0. */
+static int largest_slip(const burst_result *r, int payload, int *trip) {
+  long long take = r->lock_index + 1;
+  int largest = 0;
+  *trip = -1;
+  if (!r->locked || take + payload > MAX_SYMBOLS || !symbols_seen[take].valid) return -1;
+  uint32_t reference = symbols_seen[take].tau - ((uint32_t)take << 18);
+  for (long long k = take + 1; k < take + payload && symbols_seen[k].valid; k++) {
+    int32_t e = (int32_t)(symbols_seen[k].tau - ((uint32_t)k << 18) - reference);
+    int size = e < 0 ? -(int)e : (int)e;
+    if (size > largest) largest = size;
+    if (size > SLIP_BOUND) {
+      *trip = (int)(k - take);
+      break;
+    }
+  }
+  return largest;
+}
+
+/* A curve burst whose timing comes within a tenth of the slip bound must end where the watch trips, or as OK */
+static void near_slip_curve_burst(const char *run, int mode, int baud, double ebn0, int payload, int index,
+                                  int want_status) {
+  static burst_result result;
+  int failures = decode_failures;
+  int trip;
+  burst_spec spec = curve_spec(run, mode, baud, ebn0, payload, index);
+  run_burst(&spec, &result);
+  int largest = largest_slip(&result, payload, &trip);
+  expect(payload <= 256 && result.detected && result.status == want_status, spec.name, "status");
+  if (want_status == 0)
+    expect(result.symbols == payload && trip < 0, spec.name, "data symbols");
+  else
+    expect(trip > 0 && result.symbols == trip, spec.name, "data symbols before the trip");
+  expect(largest > SLIP_BOUND * 9 / 10 && largest < SLIP_BOUND * 11 / 10, spec.name, "largest |e| near the bound");
+  printf("decode case=%s status=%d symbols=%d largest_e=%d bound=%d result=%s\n", spec.name, result.status,
+         result.symbols, largest, SLIP_BOUND, decode_failures == failures ? "PASS" : "FAIL");
+}
+
 static burst_spec decode_spec(const char *name, int mode, int baud) {
   burst_spec spec = {.mode = mode, .baud = baud, .ebn0 = 20.0, .sigma = DECODE_SIGMA, .payload = 700,
                      .cfg_mode = mode, .enable_qpsk = 1, .enable_esn0 = 1, .stop_data = -1, .step_data = -1, .step_pilot = -1,
@@ -985,6 +1027,8 @@ static int run_decode(void) {
   decode_case(&short_clean, 0, 64, 0, 64, 64);
   slid_curve_burst("short256", MODE_OQPSK, 4800, 5.0, 256, 48);
   slid_curve_burst("short256", MODE_OQPSK, 2400, 7.0, 256, 208);
+  near_slip_curve_burst("short256", MODE_OQPSK, 2400, 5.0, 256, 129, 0);
+  near_slip_curve_burst("short256", MODE_OQPSK, 4800, 7.0, 256, 77, 1);
 
   /* A UW of the settings that starts with the last preamble symbol matches one beat early, where the preamble
      tail is inverted, so it is never taken */
