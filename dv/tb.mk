@@ -15,7 +15,7 @@ TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burs
 	backpressure oqpsk-timing drop nominal capacity capacity-close adjacent-bins ring-wrap band-edge \
 	stop-early stall-ring reset-idle wake reset-traffic x-start
 
-TB_KNOWN_ISSUES :=
+TB_KNOWN_ISSUES := slip
 
 # A test is named by its target; its seed name is the target with underscores
 define tb_test_rule

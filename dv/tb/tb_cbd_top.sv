@@ -219,6 +219,7 @@ module tb_cbd_top;
   bit current_tlast_missing;
 
   cbd_record dut_records[$];  // every record since the test began
+  cbd_record model_sent[$];  // every model record since the test began
   cbd_record dut_unmatched[$];
   cbd_record model_unmatched[$];
   int unsigned records_matched;
@@ -451,6 +452,7 @@ module tb_cbd_top;
       r.end_cycle = cycle;
       r.stamp = sample_count;
       model_records++;
+      model_sent.push_back(r);
       model_unmatched.push_back(r);
       any = 1'b1;
     end

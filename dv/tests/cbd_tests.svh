@@ -91,6 +91,7 @@ endtask
 `include "cbd_test_wake.svh"
 `include "cbd_test_reset_traffic.svh"
 `include "cbd_test_x_start.svh"
+`include "cbd_test_slip.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -122,6 +123,7 @@ task automatic run_test(string name);
     "wake": test_wake(seed_name);
     "reset_traffic": test_reset_traffic(seed_name);
     "x_start": test_x_start(seed_name);
+    "slip": test_slip(seed_name);
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
