@@ -896,15 +896,15 @@ static void slid_curve_burst(const char *run, int mode, int baud, double ebn0, i
 
 /* Largest |e| of the slip watch over the data beats of a burst without a pilot block, up to the first beat above
    the bound. The beat after the last UW beat takes the reference and holds data symbol 0. */
-static int largest_slip(const burst_result *r, int payload, int *trip) {
+static long long largest_slip(const burst_result *r, int payload, int *trip) {
   long long take = r->lock_index + 1;
-  int largest = 0;
+  long long largest = 0;
   *trip = -1;
   if (!r->locked || take + payload > MAX_SYMBOLS || !symbols_seen[take].valid) return -1;
   uint32_t reference = symbols_seen[take].tau - ((uint32_t)take << 18);
   for (long long k = take + 1; k < take + payload && symbols_seen[k].valid; k++) {
     int32_t e = (int32_t)(symbols_seen[k].tau - ((uint32_t)k << 18) - reference);
-    int size = e < 0 ? -(int)e : (int)e;
+    long long size = e < 0 ? -(long long)e : e;
     if (size > largest) largest = size;
     if (size > SLIP_BOUND) {
       *trip = (int)(k - take);
@@ -922,14 +922,14 @@ static void near_slip_curve_burst(const char *run, int mode, int baud, double eb
   int trip;
   burst_spec spec = curve_spec(run, mode, baud, ebn0, payload, index);
   run_burst(&spec, &result);
-  int largest = largest_slip(&result, payload, &trip);
+  long long largest = largest_slip(&result, payload, &trip);
   expect(payload <= 256 && result.detected && result.status == want_status, spec.name, "status");
   if (want_status == 0)
     expect(result.symbols == payload && trip < 0, spec.name, "data symbols");
   else
     expect(trip > 0 && result.symbols == trip, spec.name, "data symbols before the trip");
   expect(largest > SLIP_BOUND * 9 / 10 && largest < SLIP_BOUND * 11 / 10, spec.name, "largest |e| near the bound");
-  printf("decode case=%s status=%d symbols=%d largest_e=%d bound=%d result=%s\n", spec.name, result.status,
+  printf("decode case=%s status=%d symbols=%d largest_e=%lld bound=%d result=%s\n", spec.name, result.status,
          result.symbols, largest, SLIP_BOUND, decode_failures == failures ? "PASS" : "FAIL");
 }
 
