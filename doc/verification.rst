@@ -87,7 +87,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - model self-checks: FFT against a float DFT, tones, noise only, 32 carriers on and between bins, a 33rd burst, release rule, strongest-sighting rule, scanner restart, registers
      - interpolation within 0.125 bin over a whole bin, coarse words within the estimator's range
    * - ``model-decode``, ``model-decode-oqpsk-timing``, ``model-decode-oqpsk-half-symbol``, ``model-decode-oqpsk-timing-step`` (known issue)
-     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, phase steps ending as LOST at the next pilot block (one inside the block), a UW of the settings that matches one beat early and ends as NO_UW, OQPSK at awkward timing, a clean OQPSK burst of 64 data symbols, two ``curves-short`` OQPSK bursts whose loops slide after lock and must end as LOST before their last data symbol, and OQPSK bursts of 64 data symbols whose signal jumps half a symbol ahead after lock and must end as LOST
+     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, phase steps ending as LOST at the next pilot block (one inside the block), a UW of the settings that matches one beat early and ends as NO_UW, OQPSK at awkward timing, a clean OQPSK burst of 64 data symbols, two ``curves-short`` OQPSK bursts whose loops slide after lock and must end as LOST before their last data symbol, two more whose largest slip-watch deviation lies within a tenth of the bound (one must end as OK, the other as LOST on the beat where the deviation, recomputed from the symbol beats, first exceeds the bound), and OQPSK bursts of 64 data symbols whose signal jumps half a symbol ahead after lock and must end as LOST
      - status, symbols, header words, timestamp within a quarter symbol, frequency within 3 sigma of an estimator at twice the bound
    * - ``false-sync``
      - noise only through the whole model, 20,000 frames per rate
@@ -197,6 +197,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-wake``
      - two BPSK bursts at 4,800 baud, the sink holding the first record's last word until the allocator loads the second burst's init token, so the token is offered in the cycle after the last busy context is released
      - scheduler enabled and the token taken in that cycle, records word for word
+   * - ``test-top-slip`` (known issue)
+     - four clean bursts of 64 data symbols (OQPSK and QPSK at both rates), then four OQPSK bursts of ``curves-short`` with 256 data symbols, each rebuilt on its own channel seed from its name, after a reset: one whose timing stays just below the slip bound and three that slide past it, the same bursts as in ``model-decode``
+     - records word for word, the model's record OK with the whole payload for the first five and LOST from the slip watch with fewer data symbols than the payload for the last three, payload of the clean bursts equal to the transmitted bits
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)
