@@ -473,7 +473,59 @@ A preamble tail test (``8 P >= c`` over the 16 beats before the UW window, BPSK 
      - ``held_corr_range_a``, ``tail_range_a``, ``test-frame-sync`` (full-scale QPSK)
      - yes
 
+Review of the slip watch
+------------------------
+
+The slip watch ends a locked burst as LOST when its timing moves more than 1.25 MF samples from its value at lock or at the last passed pilot check, so that a timing slide after lock no longer leaves an OK record with a wrong payload where no pilot block follows. The change was reviewed before its RTL in the same way, from the requirements and the changed specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - W1
+     - The text said the bound lies between the timing wander of right bursts and a slide, but a right OQPSK record of the BER runs reached 170,757 tau units, above the bound and above the 131,072 of a half-symbol slide.
+     - medium
+     - The claim was removed. The bound rests on the measured distribution, and a right OQPSK burst still pulling in at lock can pass it. The right bursts it ends are in the known issues.
+     - ``curves``, ``curves-short``
+     - yes
+   * - W2
+     - The measured wander of right bursts (53,310 to 84,654) is 6 to 10 times what the clock offset and the tracking lag give, and the text did not account for it.
+     - medium
+     - The text names the tracking-loop jitter at low Eb/N0 and the pull-in at lock as its sources and says that the bound is set from measurement, with no closed-form figure.
+     - ``curves-short`` (trial model that kept the largest ``|e|``)
+     - yes
+   * - W3
+     - The BER losses were said to be unchanged without an OQPSK figure, and a watch that cut the record back to the last check raised the OQPSK BER.
+     - medium
+     - A burst ended by the watch keeps the data symbols written before the failing beat, as after a failed pilot block. ``curves`` was run again with the watch.
+     - ``curves``
+     - yes
+   * - W4
+     - Beats of the same job after the burst's own finish were not excluded from the watch, so a second LOST could follow an OK.
+     - low
+     - A finished burst is never tested again, because frame sync drops the later beats of a finished context until its next init.
+     - ``test-frame-sync``, ``model-decode``
+     - yes
+   * - W5
+     - With the watch ahead of the pilot check, a burst that slides within a pilot block ends with slip field 0, and ``CNT_SLIP`` misses a turned block in it.
+     - low
+     - The order was kept, and ``interface.rst`` states the effect on the slip field and ``CNT_SLIP``.
+     - ``test-frame-sync``
+     - yes
+   * - W6
+     - The cycle figures of frame sync predated the twelfth state word and the watch stage.
+     - low
+     - The figures were measured again with the watch.
+     - ``test-frame-sync``
+     - yes
+
 Risk
 ----
 
-Short payloads still carry the main risk. With no pilot block after it, an error run that starts after a right UW lock leaves an OK record, and ``curves-short`` counts such records in QPSK and OQPSK (see the README's known issues). The tail test and the hold do not reach them.
+Short payloads still carry the main risk. With no pilot block after it, an error run that starts after a right UW lock leaves an OK record, and ``curves-short`` counts such records in QPSK and OQPSK (see the README's known issues). The tail test and the hold do not reach them, and the slip watch ends only those whose timing moves past its bound (OQPSK from 102 to 70 records).

@@ -197,7 +197,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-wake``
      - two BPSK bursts at 4,800 baud, the sink holding the first record's last word until the allocator loads the second burst's init token, so the token is offered in the cycle after the last busy context is released
      - scheduler enabled and the token taken in that cycle, records word for word
-   * - ``test-top-slip`` (known issue)
+   * - ``test-top-slip``
      - four clean bursts of 64 data symbols (OQPSK and QPSK at both rates), then four OQPSK bursts of ``curves-short`` with 256 data symbols, each rebuilt on its own channel seed from its name, after a reset: one whose timing stays just below the slip bound and three that slide past it, the same bursts as in ``model-decode``
      - records word for word, the model's record OK with the whole payload for the first five and LOST from the slip watch with fewer data symbols than the payload for the last three, payload of the clean bursts equal to the transmitted bits
    * - ``test-top-capacity-open``, ``test-top-noise-open``

@@ -13,9 +13,9 @@ TB_SIM_ARGS = -f $(RTL_LIST) $(TB_INCLUDES) $(TB_SOURCES) $(TB_C) --top $(TB_TOP
 # Tests in make test, and known issues
 TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burst noise \
 	backpressure oqpsk-timing drop nominal capacity capacity-close adjacent-bins ring-wrap band-edge \
-	stop-early stall-ring reset-idle wake reset-traffic x-start
+	stop-early stall-ring reset-idle wake reset-traffic x-start slip
 
-TB_KNOWN_ISSUES := slip
+TB_KNOWN_ISSUES :=
 
 # A test is named by its target; its seed name is the target with underscores
 define tb_test_rule
