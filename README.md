@@ -22,7 +22,7 @@ Version 1.0 is not released. Every feature of the requirements is built, but sho
 - 256-point FFT band scanner on one radix-2 butterfly with 300 Hz bins, 50% overlap, a four-frame moving sum, a per-bin noise floor with a bounded freeze, peak tests that hold 32 carriers 900 Hz apart, and three-point interpolation.
 - Allocator with a 48-entry tone table, confirmation of new tones over several frames, one drop per dropped burst, a four-entry band segment table with shadow and commit, and per-burst settings copied at allocation.
 - Shared pipeline of 64-sample jobs: DDS mixer, decimate-by-4, RRC matched filter, data-aided frequency and phase estimates, cubic Farrow interpolator, zero-crossing timing loop (first order until UW lock, second order after) and decision-directed carrier loop.
-- Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK), a magnitude test, a preamble tail test (BPSK and QPSK) and a one-beat hold of the best candidate, Es/N0, mid-rise 4-bit soft values, and pilot checks that end a burst as LOST on a slip or a loss.
+- Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK), a magnitude test, a preamble tail test (BPSK and QPSK) and a one-beat hold of the best candidate, Es/N0, mid-rise 4-bit soft values, pilot checks that end a burst as LOST on a slip or a loss, and a slip watch that ends a locked burst as LOST when its timing slides more than 5/16 symbol.
 - Records on AXI4-Stream with status OK, LOST, NO_UW or OVERRUN, APB4 registers, counters and a level interrupt.
 - Clock gating by activity: a gate for each unit domain, opened only while the unit holds or receives work, and a gate for each bank of rarely written flops (per-context scheduler state, DDS words, tone-table entries, register words and counters), with RAM enables only on access.
 - Build options for a BPSK-only payload (`CBD_NO_QPSK`) and without the Es/N0 estimator (`CBD_NO_ESN0`).
@@ -62,18 +62,18 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 434 samples (5.7 ms) | `test-top-capacity` |
 | BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.58 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.39 dB / 0.47 dB | `curves` |
-| BER loss at 1e-3 (last crossing), OQPSK 4,800 / 2,400 baud | 1.5 dB | above 1e-3 up to 9.5 dB (miss) | `curves` |
+| BER loss at 1e-3 (last crossing), OQPSK 4,800 / 2,400 baud | 1.5 dB | above 1e-3 up to 9.5 dB, 4.87e-3 / 5.02e-3 there (miss) | `curves` |
 | records with status OK and more than 10% of bits wrong, BER and phase runs | 0 | 0 | `curves` |
-| records with status OK and a wrong payload, payloads of 16, 64 and 256 data symbols at 4 to 10 dB, 16,800 bursts per mode | 0 | BPSK 0, QPSK 4, OQPSK 102 (miss) | `curves-short` |
+| records with status OK and a wrong payload, payloads of 16, 64 and 256 data symbols at 4 to 10 dB, 16,800 bursts per mode | 0 | BPSK 0, QPSK 4, OQPSK 70 (miss) | `curves-short` |
 | UW lock of BPSK at 6 dB at the right place, 4,800 / 2,400 baud | 99% | 100.0% / 100.0% of 2,000, none OK with a wrong payload | `curves` |
 | false sync on noise only, per scanner frame | 0.1% | 0 of 20,000 frames at each rate | `false-sync` |
 | frequency-estimate variance over the Cramér-Rao bound at 6 dB, 4,800 / 2,400 baud | 2 | 1.82 / 1.92 | `curves` |
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
 | setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.08 ns by the synthesis tool's estimate of the layout, -3.03 ns in the netlist as written (178 endpoints, -151 ns in all) | `synth` |
 | cells, area and flops, whole block | none set | 220,921 cells, 7.87 mm2 (4.44 mm2 in 15 SRAM macros), 34,784 flops | `synth` |
-| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (256,636 cells, 3.68 mm2 of cells and 4.44 mm2 of macros in all) | `pnr` |
-| setup and hold slack of the 9 laid-out units, slow and fast corner | 0 | worst setup +1.13 ns (ring, slow corner), worst hold +0.027 ns (scanner, fast corner) | `pnr` |
-| routed netlist of each unit equal to its RTL | proved | 7 of 9 proved (ring, register file, record unit, scheduler, allocator, front, back), frame sync undecided, scanner not decided by the end of this session | `pnr`, `equivalence` |
+| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (256,935 cells, 3.69 mm2 of cells and 4.44 mm2 of macros in all) | `pnr` |
+| setup and hold slack of the 9 laid-out units, slow and fast corner | 0 | worst setup +1.13 ns (ring, slow corner), worst hold +0.030 ns (frame sync and ring, fast corner) | `pnr` |
+| routed netlist of each unit equal to its RTL | proved | 8 of 9 proved (ring, register file, record unit, scheduler, frame sync, allocator, front, back), scanner undecided (miss) | `pnr`, `equivalence` |
 | synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
 | empty band over the 32-burst load, typical corner | 20% | not measured with the register banks, because the load run on the macro models did not finish. With the unit domains alone, before the banks: 27.2% (14.2 of 52.1 mW), 14.7% at the nominal sample rate (miss) | `power` |
@@ -86,12 +86,14 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | 30 planted faults, drawn once across the units | each killed, proved equivalent or at most two waived | 26 killed, m12 and m16 proved equivalent (about 3 and 6 minutes), m05 and m30 waived | `mutants` |
 | front stage, cycles per 64-sample job | about 672 | 642 | `test-front` |
 | back stage, cycles per loop job, 4,800 / 2,400 baud | 688 / 640 | 679 / 631 (718 / 677 in three estimate jobs) | `test-back-4800`, `test-back-2400` |
-| frame sync, cycles per symbol step | about 78 (a 631-cycle job of 8 steps) | 10 a step on average and 31 at most, in jobs of four symbols (41 and 122 cycles) | `test-frame-sync` |
+| frame sync, cycles per symbol step | about 78 (a 631-cycle job of 8 steps) | 10 a step on average and 31 at most, in jobs of four symbols (38 and 123 cycles) | `test-frame-sync` |
 | scanner, cycles per frame | 8,192 at 64 cycles per sample | 5,675 to 5,748 (6,562 with a stalled allocator) | `test-scanner-*` |
 
 ## Known issues
 
-- With payloads of 256 data symbols or fewer there is no pilot block, so an error run that starts after a right UW lock still ends as OK. `curves-short` counts 4 QPSK bursts (at 4 dB) and 102 OQPSK bursts of 16,800 each with status OK and a wrong payload. In OQPSK 71 of them are slips after a right lock, mostly in alignment 1, 16 are locks with the rails swapped at a quarter-symbol timing error, which the UW cannot tell apart, and one is a wrong position. The pilot checks also cannot see a slip late in a pilot block or after the last one. Such a record is data corruption, and it holds back the release. The tail test and the one-beat hold took BPSK from 3 to 0 and OQPSK from 165 to 102.
+- With payloads of 256 data symbols or fewer there is no pilot block, so an error run that starts after a right UW lock ends as OK unless the slip watch sees the timing slide. `curves-short` counts 4 QPSK bursts (at 4 dB) and 70 OQPSK bursts of 16,800 each with status OK and a wrong payload: carrier slips, locks in the wrong OQPSK pairing or rotation, slides that stay under the watch's bound, and error runs that no mapping explains, mostly at 4 to 7 dB. The watch took OQPSK from 102 to 70. It cannot see a carrier slip without a timing slide, a lock in the wrong pairing, or a half-symbol jump of the received signal, which leaves the OQPSK loops on the other pairing without moving tau (`model-decode-oqpsk-timing-step`, a known issue). The pilot checks also cannot see a slip late in a pilot block or after the last one. Such a record is data corruption, and it holds back the release.
+- The slip watch ends a right burst as LOST when its timing still pulls in after lock: one right record of `curves-short` (OQPSK at 2,400 baud and 5 dB) and three right OQPSK records of the BER runs of `curves`, measured on the model before a watch-ended record kept its data. The bound of 1.25 MF samples rests on the measured wander of right bursts, not on a figure from the loop design.
+- The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`) check records against the model but neither their status nor their payload. Their 32 carriers overlap, so their locked records hold wrong payloads, and the slip watch ends six of the twelve locked records of `test-top-capacity` as LOST.
 - OQPSK misses the BER target at both rates. About one burst in a hundred ends as LOST at its first or second pilot block between 8 and 9.5 dB, so the BER stays near 5e-3 (`curves`). Most of them lock with the timing about half a symbol off, and the rest slide half a symbol or slip a quarter turn after lock. The loop and pilot changes of an earlier build were the two attempts on this figure.
 - The preamble tail test turns away a right BPSK lock whose timing is still pulling in. Two BPSK bursts at 2,400 baud ended as NO_UW in `curves`, which moved that rate's loss at 1e-3 from 0.14 dB to 0.58 dB. OQPSK has no tail test, because its preamble alternates on one rail only and the test turned away more right locks than wrong ones.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
@@ -101,9 +103,9 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
 - The netlist as written misses 64 MHz at the slow corner on 178 endpoints (`synth`): the back's shared multipliers (-3.03 ns, best -1.98 ns in five attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products and shared FFT multiplier (-1.86 ns, two attempts), the allocator's start sample after the 48-way entry selection (-1.05 ns, one attempt) and the scheduler's issue borrow chain from the ring count (-0.92 ns, two attempts). These figures move by up to 2 ns between runs in units that did not change. The tool's estimate of the layout meets the clock, and every unit meets it after layout at both corners (`pnr`).
-- The equivalence proof of the routed frame sync ends undecided (exit 2), with no relation found between its registers, and the scanner's proof had not ended when this build was recorded. The other seven routed units are proved equal to their RTL, with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker.
+- The equivalence proof of the routed scanner is not decided (two attempts). In the synthesis tool's provable mode it ran out of its hour with 38 compare points open, all on the registered product of the shared multiplier, and a run of the default build had no verdict after 42 minutes, both on a heavily loaded machine (`equivalence-cbd_scanner`). The next `make pnr` gives it two hours, which has not been tried. The other eight routed units are proved equal to their RTL, with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker. The frame sync's proof had been undecided because its state store ran over 16 addresses where the state has 11 words and read write data past the state. The store now ends after the last word, as the cycle budget has it.
 - Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
-- The frame sync is synthesized for its layout in the synthesis tool's provable mode, because without it the proof of the routed unit ran out of its hour with 90 compare points open on the correlator sums. That mode costs the unit about 16% in cells and 3.4 ns of setup slack at the slow corner, and it does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
+- The frame sync and the scanner are synthesized for layout in the synthesis tool's provable mode. For the frame sync it costs about 16% in cells and 3.4 ns of setup slack at the slow corner, and a build without it has not been tried since the store fix. The scanner is smaller and faster in that mode. The mode does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672.
 - The empty-band power of the full gating (unit domains and register banks) has not been measured: the capacity run on the macro models, which gives the load activity, did not finish in a loaded session. The figure in the table is from the unit domains alone, where the register file (6.5 mW) and the scanner (7.2 mW, working about half of the time at the noise test's sample rate) drew almost all of the empty band. The register banks take the register file off the free-running clock.
 - Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
