@@ -95,33 +95,36 @@ endtask
 task automatic run_test(string name);
   string seed_name = name;
   void'($value$plusargs("SEED_NAME=%s", seed_name));
+  // Every test runs in a fork of its own, because Verilator inlines each task into its caller but
+  // compiles a fork as a separate function. With every test in one function the C++ compiler took
+  // over half an hour.
   case (name)
-    "modes_4800": test_modes(seed_name, 4800);
-    "modes_2400": test_modes(seed_name, 2400);
-    "moderate": test_moderate(seed_name);
-    "lost": test_lost(seed_name);
-    "no_uw": test_no_uw(seed_name);
-    "backpressure": test_backpressure(seed_name);
-    "apb": test_apb(seed_name);
-    "reset": test_reset(seed_name);
-    "writes": test_writes(seed_name);
-    "long_burst": test_long_burst(seed_name);
-    "noise": test_noise(seed_name);
-    "drop": test_drop(seed_name);
-    "nominal": test_nominal(seed_name);
-    "oqpsk_timing": test_oqpsk_timing(seed_name);
-    "capacity": test_capacity(seed_name, 6);
-    "capacity_close": test_capacity(seed_name, 3);
-    "adjacent_bins": test_adjacent_bins(seed_name);
-    "ring_wrap": test_ring_wrap(seed_name);
-    "band_edge": test_band_edge(seed_name);
-    "stop_early": test_stop_early(seed_name);
-    "stall_ring": test_stall_ring(seed_name);
-    "reset_idle": test_reset_idle(seed_name);
-    "random_start": test_random_start(seed_name);
-    "wake": test_wake(seed_name);
-    "reset_traffic": test_reset_traffic(seed_name);
-    "x_start": test_x_start(seed_name);
+    "modes_4800": fork test_modes(seed_name, 4800); join
+    "modes_2400": fork test_modes(seed_name, 2400); join
+    "moderate": fork test_moderate(seed_name); join
+    "lost": fork test_lost(seed_name); join
+    "no_uw": fork test_no_uw(seed_name); join
+    "backpressure": fork test_backpressure(seed_name); join
+    "apb": fork test_apb(seed_name); join
+    "reset": fork test_reset(seed_name); join
+    "writes": fork test_writes(seed_name); join
+    "long_burst": fork test_long_burst(seed_name); join
+    "noise": fork test_noise(seed_name); join
+    "drop": fork test_drop(seed_name); join
+    "nominal": fork test_nominal(seed_name); join
+    "oqpsk_timing": fork test_oqpsk_timing(seed_name); join
+    "capacity": fork test_capacity(seed_name, 6); join
+    "capacity_close": fork test_capacity(seed_name, 3); join
+    "adjacent_bins": fork test_adjacent_bins(seed_name); join
+    "ring_wrap": fork test_ring_wrap(seed_name); join
+    "band_edge": fork test_band_edge(seed_name); join
+    "stop_early": fork test_stop_early(seed_name); join
+    "stall_ring": fork test_stall_ring(seed_name); join
+    "reset_idle": fork test_reset_idle(seed_name); join
+    "random_start": fork test_random_start(seed_name); join
+    "wake": fork test_wake(seed_name); join
+    "reset_traffic": fork test_reset_traffic(seed_name); join
+    "x_start": fork test_x_start(seed_name); join
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
