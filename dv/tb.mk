@@ -139,34 +139,49 @@ tb-verilator-run:
 # of its own, so make -j runs them side by side.
 COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_BUILD := $(COVERAGE_OUT)/verilator
-COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_MINIMUM := 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.tsv
+COVERAGE_CONTROL := dv/tb/cbd_tb_coverage.vlt
 COVERAGE_SOURCES := dv/tb/cbd_tb_cover.sv $(TB_SOURCES)
 
-# The test process is one C++ file of about 20 MB, which takes over half an hour to compile with
-# optimization and about four minutes without, so the fast files are built without it. The
-# testbench starts the reset synchronizer at one (see tb_cbd_top.sv), which Verilator reports as a
-# second driver of it.
-COVERAGE_VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -Wno-MULTIDRIVEN
+# The testbench starts the reset synchronizer at one (see tb_cbd_top.sv), which Verilator reports
+# as a second driver of it.
+COVERAGE_VERILATOR_FLAGS := -Wno-MULTIDRIVEN
+
+# The block's model is compiled with optimization. The start-up code and the files that hold only
+# test processes are compiled without it, because they run seldom and take most of the compile time.
+# Those files skip the precompiled header, which GCC refuses at another optimization level.
+COVERAGE_CXX_FLAGS := OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=
+COVERAGE_PROCESS_FILES = awk '/^[A-Za-z_].*\) \{$$/ { if ($$1 == "VlCoroutine") processes++; else others++ } \
+	END { exit !(processes && !others) }'
 
 # The random start is not run here, because Verilator draws random initial values for the
-# testbench's own variables as well as for the block's.
-COVERAGE_TESTS := $(TB_TESTS)
+# testbench's own variables as well as for the block's. The longest runs are listed first, so that
+# make -j starts them first.
+COVERAGE_LONG_TESTS := capacity capacity-close stall-ring nominal drop
+COVERAGE_TESTS := $(COVERAGE_LONG_TESTS) $(filter-out $(COVERAGE_LONG_TESTS),$(TB_TESTS))
 
 # The C library is built inside this recipe rather than as a prerequisite, so that make -j starts
-# the long Verilator build as its first job instead of after the slots have filled.
+# the long build as its first job instead of after the slots have filled. The C++ compile is a
+# sub-make, so it takes its jobs from the slots of the calling make.
 $(COVERAGE_BUILD)/V$(TB_TOP): $(wildcard dv/channel/*.[ch] dv/model/*.[ch]) $(shell cat $(RTL_LIST)) \
-		$(COVERAGE_SOURCES) $(wildcard dv/tests/*.svh) rtl/lint_waivers.vlt
+		$(COVERAGE_SOURCES) $(wildcard dv/tests/*.svh) rtl/lint_waivers.vlt $(COVERAGE_CONTROL)
 	rm -rf $(COVERAGE_BUILD)
 	@mkdir -p $(COVERAGE_OUT)
 	$(MAKE) --no-print-directory $(TB_OUT)/c/libcbd_tb.a
-	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -O2 -j $(COVERAGE_JOBS) \
-		$(COVERAGE_VERILATOR_FLAGS) \
+	$(VERILATOR) --cc --exe --main --timing --assert --timescale 1ns/1ps -O2 $(COVERAGE_VERILATOR_FLAGS) \
 		--coverage-line --coverage-user +define+CBD_TB_COVER -Mdir $(COVERAGE_BUILD) \
-		--top-module $(TB_TOP) rtl/lint_waivers.vlt -f $(RTL_LIST) $(TB_INCLUDES) \
+		--top-module $(TB_TOP) rtl/lint_waivers.vlt $(COVERAGE_CONTROL) -f $(RTL_LIST) $(TB_INCLUDES) \
 		$(COVERAGE_SOURCES) $(abspath $(TB_OUT)/c/libcbd_tb.a) -LDFLAGS -lm > $(COVERAGE_OUT)/build.log 2>&1 \
 		|| { tail -n 30 $(COVERAGE_OUT)/build.log; exit 1; }
+	for source in $(COVERAGE_BUILD)/V$(TB_TOP)___024root__*.cpp; do \
+		if $(COVERAGE_PROCESS_FILES) $$source; then \
+			echo "$$(basename $$source .cpp).o: override OPT_FAST = -O0"; \
+			echo "$$(basename $$source .cpp).o: override VK_PCH_I_FAST = -include V$(TB_TOP)__pch.h"; \
+		fi; \
+	done > $(COVERAGE_BUILD)/processes.mk
+	$(MAKE) --no-print-directory -C $(COVERAGE_BUILD) -f V$(TB_TOP).mk -f processes.mk $(COVERAGE_CXX_FLAGS) \
+		V$(TB_TOP) >> $(COVERAGE_OUT)/build.log 2>&1 || { tail -n 30 $(COVERAGE_OUT)/build.log; exit 1; }
 
 # A run passes only with a zero exit and the testbench's closing PASSED line
 $(COVERAGE_OUT)/%.dat: $(COVERAGE_BUILD)/V$(TB_TOP)
@@ -178,8 +193,16 @@ $(COVERAGE_OUT)/%.dat: $(COVERAGE_BUILD)/V$(TB_TOP)
 		|| { tail -n 20 $(COVERAGE_OUT)/$*.log; echo "coverage: test-top-$* failed in the Verilator build"; exit 1; }
 	mv $(COVERAGE_OUT)/$*.part $@
 
+# Points that the model never counts, or counts only in its start-up code, are left out of the
+# figures and listed with their number
+$(COVERAGE_OUT)/unmeasured.tsv: $(COVERAGE_BUILD)/V$(TB_TOP) scripts/coverage_uncounted.py
+	$(PYTHON) scripts/coverage_uncounted.py $(COVERAGE_BUILD) > $@
+
+COVERAGE_DATA := $(addprefix $(COVERAGE_OUT)/,$(addsuffix .dat,$(COVERAGE_TESTS)))
+
 .PHONY: coverage
-coverage: $(addprefix $(COVERAGE_OUT)/,$(addsuffix .dat,$(COVERAGE_TESTS)))
-	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $^
+coverage: $(COVERAGE_DATA) $(COVERAGE_OUT)/unmeasured.tsv
+	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_DATA)
 	$(PYTHON) scripts/coverage_summary.py $(COVERAGE_OUT)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
-		--cover dv/tb/cbd_tb_cover.sv --minimum $(COVERAGE_MINIMUM) | tee $(COVERAGE_OUT)/summary.txt
+		--cover dv/tb/cbd_tb_cover.sv --minimum $(COVERAGE_MINIMUM) --unmeasured $(COVERAGE_OUT)/unmeasured.tsv \
+		--uncovered $(COVERAGE_OUT)/uncovered.txt | tee $(COVERAGE_OUT)/summary.txt

@@ -67,6 +67,35 @@ def excluded_lines(source, rules):
     return taken
 
 
+# POINTS THE MODEL DOES NOT MEASURE
+
+def read_unmeasured(path):
+    keys = set()
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        parts = line.split("\t")
+        if len(parts) != 7:
+            sys.exit(f"coverage: {path}:{number}: want seven fields")
+        keys.add(tuple(parts[:6]))
+    return keys
+
+
+# UNCOVERED POINTS
+
+def write_uncovered(path, lines, branches):
+    with open(path, "w") as listing:
+        for source in sorted(set(lines) | set(branches)):
+            text = Path(source).read_text(errors="replace").splitlines()
+            missed = collections.defaultdict(list)
+            for number, count in lines[source].items():
+                if count == 0:
+                    missed[number].append("line")
+            for (number, _, comment), count in branches[source].items():
+                if count == 0:
+                    missed[number].append(f"branch {comment}".strip())
+            for number in sorted(missed):
+                kinds = ", ".join(sorted(set(missed[number])))
+                listing.write(f"{source}:{number}: {kinds}: {text[number - 1].strip()}\n")
+
 # SUMMARY
 
 def main():
@@ -76,10 +105,15 @@ def main():
     parser.add_argument("--cover", required=True, help="source of the cover properties")
     parser.add_argument("--minimum", type=float, required=True, help="percent of lines and of branches")
     parser.add_argument("--prefix", default="rtl/", help="sources that count")
+    parser.add_argument("--uncovered", help="file to list every line and branch that no test reached")
+    parser.add_argument("--unmeasured", help="points that the model never counts or counts only at start-up, "
+                        "from coverage_uncounted.py")
     args = parser.parse_args()
 
     points = read_points(args.data)
     rules = read_exclusions(args.exclusions)
+    unmeasured = read_unmeasured(args.unmeasured) if args.unmeasured else set()
+    unmeasured_seen = collections.Counter()
     used_rules = collections.Counter()
     exclusions = {}
 
@@ -95,6 +129,11 @@ def main():
             covers[name] = covers.get(name, 0) + count
             continue
         if not source.startswith(args.prefix):
+            continue
+        key = (source, fields["l"], fields.get("n", ""), fields.get("page", ""), fields.get("o", ""),
+               fields.get("h", ""))
+        if key in unmeasured:
+            unmeasured_seen[kind] += 1
             continue
         if source not in exclusions:
             exclusions[source] = excluded_lines(source, rules)
@@ -129,11 +168,13 @@ def main():
         figures = [len(lines[source]), sum(c > 0 for c in lines[source].values()),
                    len(branches[source]), sum(c > 0 for c in branches[source].values())]
         total = [a + b for a, b in zip(total, figures)]
-        line_share = 100.0 * figures[1] / max(figures[0], 1)
-        branch_share = 100.0 * figures[3] / max(figures[2], 1)
+        line_share = 100.0 * figures[1] / figures[0] if figures[0] else 100.0
+        branch_share = 100.0 * figures[3] / figures[2] if figures[2] else 100.0
         low = " below" if line_share < args.minimum or branch_share < args.minimum else ""
-        print(f"{Path(source).name:32s} {figures[1]:5d}/{figures[0]:<5d}{line_share:5.1f}% "
-              f"{figures[3]:5d}/{figures[2]:<5d}{branch_share:5.1f}%{low}")
+        line_text = f"{line_share:5.1f}%" if figures[0] else "     -"
+        branch_text = f"{branch_share:5.1f}%" if figures[2] else "     -"
+        print(f"{Path(source).name:32s} {figures[1]:5d}/{figures[0]:<5d}{line_text} "
+              f"{figures[3]:5d}/{figures[2]:<5d}{branch_text}{low}")
     line_share = 100.0 * total[1] / total[0]
     branch_share = 100.0 * total[3] / max(total[2], 1)
     print(f"{'total':32s} {total[1]:5d}/{total[0]:<5d}{line_share:5.1f}% "
@@ -145,10 +186,19 @@ def main():
     if branch_share < args.minimum:
         failed.append(f"branches {branch_share:.1f}% below {args.minimum:g}%")
 
+    if args.uncovered:
+        write_uncovered(args.uncovered, lines, branches)
+
     # Exclusions
     print()
     for pattern, _, _, rule in rules:
         print(f"exclusion rule {rule} ({pattern}): {used_rules[rule]} points")
+    if args.unmeasured:
+        print(f"not measured by the model: {unmeasured_seen['line']} line points, "
+              f"{unmeasured_seen['branch']} branch points")
+        if sum(unmeasured_seen.values()) != len(unmeasured):
+            failed.append(f"{len(unmeasured)} points in {args.unmeasured}, "
+                          f"{sum(unmeasured_seen.values())} of them in {args.data}")
 
     # Cover points named in the testbench source
     named = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", Path(args.cover).read_text(), re.M)
