@@ -41,18 +41,23 @@ def read_exclusions(path):
         if not line.strip() or line.startswith("#"):
             continue
         parts = line.split("\t")
-        if len(parts) != 4 or not parts[3].strip():
+        if len(parts) != 4 or not parts[1] or not parts[3].strip():
             sys.exit(f"coverage: {path}:{number}: want file, first line, last line and reason")
-        rules.append((parts[0], re.compile(parts[1]), re.compile(parts[2]), number))
+        last = re.compile(parts[2]) if parts[2] else None
+        rules.append((parts[0], re.compile(parts[1]), last, number))
     return rules
 
 
 def excluded_lines(source, rules):
-    """Lines of a source file inside a region of an exclusion rule, with the rule that took them."""
+    """Lines of a source file inside a region of an exclusion rule, with the rule that took them.
+    A rule without a last line takes each line that matches its first line, alone."""
     taken = {}
     text = Path(source).read_text(errors="replace").splitlines()
     for pattern, first, last, rule in rules:
         if not fnmatch.fnmatch(source, pattern):
+            continue
+        if last is None:
+            taken.update({number: rule for number, line in enumerate(text, 1) if first.search(line)})
             continue
         inside = False
         for number, line in enumerate(text, 1):
