@@ -309,11 +309,136 @@ Coverage
 
 ``make coverage`` builds the top-level testbench in Verilator with line and branch coverage and runs each top-level test of the default build as a make job of its own, so ``make -j`` runs them side by side. A run counts only when it exits with zero and prints the testbench's PASSED line, and a failed run fails the target. The runs are merged, and ``scripts/coverage_summary.py`` gives lines and branches of every RTL file and in total. The target fails below 90% of lines or of branches, on a coverage file line it does not parse, and when a cover point of ``dv/tb/cbd_tb_cover.sv`` is missing from the merged data. A line counts as hit when any block that holds it ran, over all instances of its module.
 
-The test process of the testbench is one C++ file of about 20 MB, so the build compiles the fast files without optimization. It then takes about four minutes, where the optimized build had not finished after half an hour. The unoptimized runs are slow: ``modes-4800`` took 348 s for 936,065 cycles, so the capacity tests take over an hour each, and ``make coverage`` is not part of CI. In Verilator the testbench starts the reset synchronizer at one. With a two-state start at zero its output never fell, and flops behind closed clock gates, which see no clock edge during reset, kept zero instead of their reset values.
+Verilator inlines every task into the process that calls it. With every test inlined into the one process of ``run_test``, that process became a single C++ function of about 270,000 lines in a 21 MB file, and GCC had not compiled it after 30 CPU minutes even without optimization. ``run_test`` therefore starts each test in a fork of its own, which Verilator emits as a function of its own, and the largest function now has about 29,000 lines. The files that hold only test processes are compiled without optimization, and so is the start-up code. Both run seldom and take most of the compile time. The rest of the model is compiled with ``-O2``. The files without optimization do not read the precompiled header, because GCC refuses a header compiled at another level. The testbench's own files carry no coverage points (``dv/tb/cbd_tb_coverage.vlt``), so only the block and the cover points are counted. In Verilator the testbench starts the reset synchronizer at one. With a two-state start at zero its output never fell, and flops behind closed clock gates, which see no clock edge during reset, kept zero instead of their reset values.
+
+We measured the build and the runs on a shared machine with a load average of 30 to 70 on its 8 cores, so wall times there are several times those of an idle machine. CPU times are given where they are steadier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Build or run
+     - Before the split
+     - After the split
+   * - C++ compile of the model, every fast file with ``-O2``, three jobs
+     - not finished after 38 minutes (30 CPU minutes on the test process file alone, at ``-O0``)
+     - 19 minutes wall, 24 CPU minutes
+   * - largest test process file at ``-O0``, ``-O1``, ``-O2``
+     - 21 MB, see above
+     - 2.1 MB, 12 s, 55 s and 94 s of CPU
+   * - ``modes-4800``, 936,065 cycles
+     - 348 s (model at ``-O0``)
+     - 61 s of CPU (model at ``-O2``)
+   * - ``apb``, 314,730 cycles
+     - not run
+     - 20 s of CPU
+
+The whole build with the test process files at ``-O0`` was not timed here, because it was stopped part way to free the machine for the runs. The coverage runs below used the model of the build with every fast file at ``-O2``, made before ``cbd_tb_coverage.vlt`` took the testbench's points out. Its RTL points are the same, and its list of points that the model cannot count matches that of the stopped build point for point. The model runs at about 15,000 cycles per CPU second. The top-level tests of the default build add up to about 92 million cycles, so the coverage runs need about 100 CPU minutes, and the capacity tests (11.7 million cycles) about 13 minutes each. A profile of ``modes-4800`` puts about 45% of the time in Verilator's scheduling of the many clocked processes and about 9% in its assertion control, so a further option of the C++ compiler would gain little. The ``--x-assign`` and ``--x-initial`` settings were not measured.
+
+Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
+
+The full set has not yet run to its end. On the loaded machine each run got about a tenth of a core, and in the time available eight tests finished in the coverage build: ``apb``, ``lost``, ``modes-4800``, ``no-uw``, ``oqpsk-timing``, ``stop-early``, ``wake`` and ``x-start``. Every one passed with the record digest of the simulator. Their data, merged and summarized with the same command as ``make coverage``, give the figures below. More tests can only add hits, so the figures of the full set are at least these, as long as every run passes. The capacity, capacity-close, stall-ring, nominal and drop tests were not run in the coverage build at all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - ``cbd_allocator.sv``
+     - 101 of 108 (93.5%)
+     - 85 of 96 (88.5%)
+   * - ``cbd_back.sv``
+     - 61 of 63 (96.8%)
+     - 71 of 72 (98.6%)
+   * - ``cbd_back_datapath.sv``
+     - 19 of 19 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``cbd_carrier.sv``
+     - 127 of 131 (96.9%)
+     - 56 of 56 (100.0%)
+   * - ``cbd_carrier_estimate.sv``
+     - 36 of 36 (100.0%)
+     - 24 of 24 (100.0%)
+   * - ``cbd_clock_gate.sv``
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``cbd_cordic.sv``
+     - 4 of 4 (100.0%)
+     - 10 of 10 (100.0%)
+   * - ``cbd_divider.sv``
+     - 10 of 10 (100.0%)
+     - 12 of 14 (85.7%)
+   * - ``cbd_esn0.sv``
+     - 29 of 38 (76.3%)
+     - 42 of 45 (93.3%)
+   * - ``cbd_frame_sync.sv``
+     - 87 of 94 (92.6%)
+     - 75 of 81 (92.6%)
+   * - ``cbd_front.sv``
+     - 13 of 13 (100.0%)
+     - 31 of 32 (96.9%)
+   * - ``cbd_front_lane.sv``
+     - 80 of 80 (100.0%)
+     - 76 of 77 (98.7%)
+   * - ``cbd_log2.sv``
+     - 4 of 4 (100.0%)
+     - 4 of 4 (100.0%)
+   * - ``cbd_matched_filter.sv``
+     - 29 of 29 (100.0%)
+     - 61 of 63 (96.8%)
+   * - ``cbd_record_out.sv``
+     - 91 of 98 (92.9%)
+     - 46 of 48 (95.8%)
+   * - ``cbd_regs.sv``
+     - 122 of 122 (100.0%)
+     - 49 of 58 (84.5%)
+   * - ``cbd_reset_sync.sv``
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``cbd_sample_ring.sv``
+     - 12 of 12 (100.0%)
+     - 20 of 20 (100.0%)
+   * - ``cbd_scanner.sv``
+     - 16 of 16 (100.0%)
+     - 37 of 42 (88.1%)
+   * - ``cbd_scanner_bins.sv``
+     - 18 of 18 (100.0%)
+     - 79 of 80 (98.8%)
+   * - ``cbd_scanner_fft.sv``
+     - 88 of 88 (100.0%)
+     - 38 of 38 (100.0%)
+   * - ``cbd_scheduler.sv``
+     - 36 of 36 (100.0%)
+     - 40 of 48 (83.3%)
+   * - ``cbd_sram_1p.sv``
+     - 2 of 2 (100.0%)
+     - 4 of 4 (100.0%)
+   * - ``cbd_sram_2p.sv``
+     - 3 of 3 (100.0%)
+     - 5 of 6 (83.3%)
+   * - ``cbd_sync_correlator.sv``
+     - 72 of 72 (100.0%)
+     - 30 of 35 (85.7%)
+   * - ``cbd_timing.sv``
+     - 85 of 93 (91.4%)
+     - 36 of 37 (97.3%)
+   * - ``total``
+     - 1147 of 1191 (96.3%)
+     - 937 of 996 (94.1%)
+
+Eight units are below 90% in this subset, ``cbd_esn0`` in lines and the others in branches, and the total is above it. From their source lines alone, most missed branches are of three kinds:
+
+- the hold arm of a register bank behind its own clock gate (``ctrl_q`` in ``cbd_regs`` is one), which runs only when the gate passes an edge without a write, for example with ``gate_test_en`` in the ``-open`` runs that the coverage set does not hold yet,
+- saturation limits of the loop filters and accumulators in ``cbd_timing`` and ``cbd_carrier``,
+- rare events that the long tests provoke, such as an overrun, a lapped ring read, a dropped or ignored detection and every context owned.
+
+The quadrant rotations of ``cbd_esn0`` (lines 186 to 196) and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed as well and have not been reviewed against the RTL yet.
 
 ``test-top-random-start`` is left out, because Verilator draws random initial values for the testbench's variables as well as for the block's, and that is not the test. The builds without QPSK or Es/N0 and the runs on the SRAM macro models are not the default build and are not run here.
 
-Exclusions are listed in ``dv/coverage_exclusions.tsv``, one region a line with its reason, and the summary gives the number of points each rule took. A region may hold only code that cannot run in a passing test of the default build.
+Exclusions are listed in ``dv/coverage_exclusions.tsv``, one region a line with its reason, and the summary gives the number of points each rule took. A rule without a last line takes each matching line alone. A region may hold only code that cannot run in a passing test of the default build. The target writes every line and branch that no test reached to ``build/coverage/uncovered.txt``.
 
 The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.sv``. The module looks into the block by hierarchical names, so only the coverage build instantiates it (``CBD_TB_COVER``). The summary lists every point as hit or not hit with its count. A point that is not hit does not fail the target and is listed under the known issues.
 
