@@ -337,7 +337,50 @@ The whole build with the test process files at ``-O0`` was not timed here, becau
 
 Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
 
-The full set has not yet run to its end. On the loaded machine each run got about a tenth of a core, and in the time available eight tests finished in the coverage build: ``apb``, ``lost``, ``modes-4800``, ``no-uw``, ``oqpsk-timing``, ``stop-early``, ``wake`` and ``x-start``. Every one passed with the record digest of the simulator. Their data, merged and summarized with the same command as ``make coverage``, give the figures below. More tests can only add hits, so the figures of the full set are at least these, as long as every run passes. The capacity, capacity-close, stall-ring, nominal and drop tests were not run in the coverage build at all.
+The full set has not yet run to its end. On the loaded machine each run got about a tenth of a core, and in the time available eleven tests finished in the coverage build. Every one passed with the record digest of the simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Cycles
+     - CPU seconds
+   * - ``adjacent-bins``
+     - 1,533,536
+     - 98
+   * - ``apb``
+     - 314,730
+     - 20
+   * - ``lost``
+     - 1,415,630
+     - 98
+   * - ``modes-2400``
+     - 1,465,665
+     - 101
+   * - ``modes-4800``
+     - 936,065
+     - 61
+   * - ``no-uw``
+     - 791,697
+     - 50
+   * - ``oqpsk-timing``
+     - 1,233,696
+     - 83
+   * - ``stop-early``
+     - 1,422,048
+     - 99
+   * - ``wake``
+     - 888,325
+     - 58
+   * - ``writes``
+     - 1,821,500
+     - 129
+   * - ``x-start``
+     - 611,891
+     - 39
+
+Their data, merged and summarized with the same command as ``make coverage``, give the figures below. More tests can only add hits, so the figures of the full set are at least these, as long as every run passes. The capacity, capacity-close, stall-ring, nominal and drop tests were not run in the coverage build at all.
 
 .. list-table::
    :header-rows: 1
@@ -371,7 +414,7 @@ The full set has not yet run to its end. On the loaded machine each run got abou
      - 10 of 10 (100.0%)
      - 12 of 14 (85.7%)
    * - ``cbd_esn0.sv``
-     - 29 of 38 (76.3%)
+     - 32 of 38 (84.2%)
      - 42 of 45 (93.3%)
    * - ``cbd_frame_sync.sv``
      - 87 of 94 (92.6%)
@@ -424,8 +467,8 @@ The full set has not yet run to its end. On the loaded machine each run got abou
    * - ``cbd_timing.sv``
      - 85 of 93 (91.4%)
      - 36 of 37 (97.3%)
-   * - ``total``
-     - 1147 of 1191 (96.3%)
+   * - total
+     - 1150 of 1191 (96.6%)
      - 937 of 996 (94.1%)
 
 Eight units are below 90% in this subset, ``cbd_esn0`` in lines and the others in branches, and the total is above it. From their source lines alone, most missed branches are of three kinds:
