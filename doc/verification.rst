@@ -337,7 +337,7 @@ The whole build with the test process files at ``-O0`` was not timed here, becau
 
 Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
 
-The full set has not yet run to its end. On the loaded machine each run got about a tenth of a core, and in the time available eleven tests finished in the coverage build. Every one passed with the record digest of the simulator.
+The full set has not yet run to its end. On the loaded machine each run got about a tenth of a core at first, and in the time available twenty tests finished in the coverage build. Every one passed with the record digest of the simulator run of the same tree.
 
 .. list-table::
    :header-rows: 1
@@ -352,9 +352,21 @@ The full set has not yet run to its end. On the loaded machine each run got abou
    * - ``apb``
      - 314,730
      - 20
+   * - ``backpressure``
+     - 1,868,128
+     - 135
+   * - ``band-edge``
+     - 4,278,286
+     - 286
+   * - ``long-burst``
+     - 2,785,032
+     - 190
    * - ``lost``
      - 1,415,630
      - 98
+   * - ``moderate``
+     - 2,130,080
+     - 145
    * - ``modes-2400``
      - 1,465,665
      - 101
@@ -364,9 +376,24 @@ The full set has not yet run to its end. On the loaded machine each run got abou
    * - ``no-uw``
      - 791,697
      - 50
+   * - ``noise``
+     - 2,464,769
+     - 185
    * - ``oqpsk-timing``
      - 1,233,696
      - 83
+   * - ``reset-idle``
+     - 2,030,117
+     - 132
+   * - ``reset-traffic``
+     - 4,006,939
+     - 271
+   * - ``reset``
+     - 2,457,553
+     - 185
+   * - ``ring-wrap``
+     - 2,182,670
+     - 157
    * - ``stop-early``
      - 1,422,048
      - 99
@@ -380,7 +407,7 @@ The full set has not yet run to its end. On the loaded machine each run got abou
      - 611,891
      - 39
 
-Their data, merged and summarized with the same command as ``make coverage``, give the figures below. More tests can only add hits, so the figures of the full set are at least these, as long as every run passes. The capacity, capacity-close, stall-ring, nominal and drop tests were not run in the coverage build at all.
+Their data, merged and summarized with the same command as ``make coverage``, give the figures below. More tests can only add hits, so the figures of the full set are at least these, as long as every run passes. The capacity, capacity-close, stall-ring, nominal and drop tests were not run in the coverage build.
 
 .. list-table::
    :header-rows: 1
@@ -445,7 +472,7 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
      - 20 of 20 (100.0%)
    * - ``cbd_scanner.sv``
      - 16 of 16 (100.0%)
-     - 37 of 42 (88.1%)
+     - 38 of 42 (90.5%)
    * - ``cbd_scanner_bins.sv``
      - 18 of 18 (100.0%)
      - 79 of 80 (98.8%)
@@ -469,13 +496,13 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
      - 36 of 37 (97.3%)
    * - total
      - 1150 of 1191 (96.6%)
-     - 937 of 996 (94.1%)
+     - 938 of 996 (94.2%)
 
-Eight units are below 90% in this subset, ``cbd_esn0`` in lines and the others in branches, and the total is above it. From their source lines alone, most missed branches are of three kinds:
+Seven units are below 90% in this subset, ``cbd_esn0`` in lines and the others in branches, and the total is above it. From their source lines alone, most missed branches are of three kinds:
 
 - the hold arm of a register bank behind its own clock gate (``ctrl_q`` in ``cbd_regs`` is one), which runs only when the gate passes an edge without a write, for example with ``gate_test_en`` in the ``-open`` runs that the coverage set does not hold yet,
 - saturation limits of the loop filters and accumulators in ``cbd_timing`` and ``cbd_carrier``,
-- rare events that the long tests provoke, such as an overrun, a lapped ring read, a dropped or ignored detection and every context owned.
+- rare events that the five long tests are written to provoke, such as an overrun, a lapped ring read, a dropped or ignored detection and every context owned.
 
 The quadrant rotations of ``cbd_esn0`` (lines 186 to 196) and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed as well and have not been reviewed against the RTL yet.
 
