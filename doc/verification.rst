@@ -337,7 +337,7 @@ The whole build with the test process files at ``-O0`` was not timed here, becau
 
 Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
 
-The full set has not yet run to its end. On the loaded machine each run got about a tenth of a core at first, and in the time available twenty tests finished in the coverage build. Every one passed with the record digest of the simulator run of the same tree.
+The full set has not yet run to its end. On the loaded machine each run got about a tenth of a core at first, and in the time available twenty-one tests finished in the coverage build. Every one passed with the record digest of the simulator.
 
 .. list-table::
    :header-rows: 1
@@ -358,6 +358,9 @@ The full set has not yet run to its end. On the loaded machine each run got abou
    * - ``band-edge``
      - 4,278,286
      - 286
+   * - ``capacity``
+     - 11,716,444
+     - 706
    * - ``long-burst``
      - 2,785,032
      - 190
@@ -407,7 +410,7 @@ The full set has not yet run to its end. On the loaded machine each run got abou
      - 611,891
      - 39
 
-Their data, merged and summarized with the same command as ``make coverage``, give the figures below. More tests can only add hits, so the figures of the full set are at least these, as long as every run passes. The capacity, capacity-close, stall-ring, nominal and drop tests were not run in the coverage build.
+Their data, merged and summarized with the same command as ``make coverage``, give the figures below. More tests can only add hits, so the figures of the full set are at least these, as long as every run passes. The capacity-close, stall-ring, nominal and drop tests were not run in the coverage build.
 
 .. list-table::
    :header-rows: 1
@@ -418,7 +421,7 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
      - Branches hit
    * - ``cbd_allocator.sv``
      - 101 of 108 (93.5%)
-     - 85 of 96 (88.5%)
+     - 90 of 96 (93.8%)
    * - ``cbd_back.sv``
      - 61 of 63 (96.8%)
      - 71 of 72 (98.6%)
@@ -426,7 +429,7 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
      - 19 of 19 (100.0%)
      - 2 of 2 (100.0%)
    * - ``cbd_carrier.sv``
-     - 127 of 131 (96.9%)
+     - 131 of 131 (100.0%)
      - 56 of 56 (100.0%)
    * - ``cbd_carrier_estimate.sv``
      - 36 of 36 (100.0%)
@@ -441,7 +444,7 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
      - 10 of 10 (100.0%)
      - 12 of 14 (85.7%)
    * - ``cbd_esn0.sv``
-     - 32 of 38 (84.2%)
+     - 35 of 38 (92.1%)
      - 42 of 45 (93.3%)
    * - ``cbd_frame_sync.sv``
      - 87 of 94 (92.6%)
@@ -492,19 +495,19 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
      - 72 of 72 (100.0%)
      - 30 of 35 (85.7%)
    * - ``cbd_timing.sv``
-     - 85 of 93 (91.4%)
+     - 87 of 93 (93.5%)
      - 36 of 37 (97.3%)
    * - total
-     - 1150 of 1191 (96.6%)
-     - 938 of 996 (94.2%)
+     - 1159 of 1191 (97.3%)
+     - 943 of 996 (94.7%)
 
-Seven units are below 90% in this subset, ``cbd_esn0`` in lines and the others in branches, and the total is above it. From their source lines alone, most missed branches are of three kinds:
+Five units are below 90% of branches in this subset (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler``, ``cbd_sram_2p`` and ``cbd_sync_correlator``), and the total is above it. From their source lines alone, most missed branches are of three kinds:
 
 - the hold arm of a register bank behind its own clock gate (``ctrl_q`` in ``cbd_regs`` is one), which runs only when the gate passes an edge without a write, for example with ``gate_test_en`` in the ``-open`` runs that the coverage set does not hold yet,
 - saturation limits of the loop filters and accumulators in ``cbd_timing`` and ``cbd_carrier``,
 - rare events that the five long tests are written to provoke, such as an overrun, a lapped ring read, a dropped or ignored detection and every context owned.
 
-The quadrant rotations of ``cbd_esn0`` (lines 186 to 196) and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed as well and have not been reviewed against the RTL yet.
+The last quadrant rotation of ``cbd_esn0`` (lines 194 to 196) and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed as well and have not been reviewed against the RTL yet.
 
 ``test-top-random-start`` is left out, because Verilator draws random initial values for the testbench's variables as well as for the block's, and that is not the test. The builds without QPSK or Es/N0 and the runs on the SRAM macro models are not the default build and are not run here.
 
