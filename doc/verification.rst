@@ -504,7 +504,7 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
 Five units are below 90% of branches in this subset (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler``, ``cbd_sram_2p`` and ``cbd_sync_correlator``), and the total is above it. From their source lines alone, most missed branches are of three kinds:
 
 - the hold arm of a register bank behind its own clock gate (``ctrl_q`` in ``cbd_regs`` is one), which runs only when the gate passes an edge without a write, for example with ``gate_test_en`` in the ``-open`` runs that the coverage set does not hold yet,
-- saturation limits of the loop filters and accumulators in ``cbd_timing`` and ``cbd_carrier``,
+- saturation limits of the timing loop in ``cbd_timing``,
 - rare events that the five long tests are written to provoke, such as an overrun, a lapped ring read, a dropped or ignored detection and every context owned.
 
 The last quadrant rotation of ``cbd_esn0`` (lines 194 to 196) and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed as well and have not been reviewed against the RTL yet.
