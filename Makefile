@@ -33,6 +33,15 @@ SRAM_CORE_MODELS = $(addprefix $(SRAM_MODEL_DIR)/, \
 	RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	RM_IHPSG13_2P_core_behavioral_ideal.v \
 	RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v)
+CELL_MODEL_SOURCE = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+
+# RTL runs on the macro models take this copy of the cell models without specify blocks. The
+# module paths of the clock gate cell, though all of zero delay, made those runs many times slower.
+PLAIN_CELL_MODELS = $(BUILD)/models/sg13g2_stdcell_plain.v
+
+$(PLAIN_CELL_MODELS): $(CELL_MODEL_SOURCE) scripts/plain_cell_models.py
+	@mkdir -p $(@D)
+	$(PYTHON) scripts/plain_cell_models.py $< --out $@ --require sg13g2_slgcp_1
 
 # TESTS
 

@@ -86,7 +86,7 @@ TB_MACRO_TESTS := modes-4800 modes-2400 capacity
 
 define tb_macro_rule
 .PHONY: test-top-macros-$(1)
-test-top-macros-$(1): tb-dut
+test-top-macros-$(1): tb-dut $$(PLAIN_CELL_MODELS)
 	@mkdir -p $$(TB_OUT)
 	$$(SIM_RUN) +define+CBD_SRAM_MACROS $$(SIM_SRAM_MODELS) $$(TB_SIM_ARGS) +TEST=$(subst -,_,$(1)) \
 		+SEED_NAME=top_$(subst -,_,$(1)) 2>&1 | tee $$(TB_OUT)/macros-$(1).log

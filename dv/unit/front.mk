@@ -11,7 +11,7 @@ test-front:
 	$(SIM_RUN) $(call sim_random_start,cbd_sram_2p) -f $(FRONT_FILES) --top tb_cbd_front \
 		| tee $(FRONT_BUILD)/test-front-random.log
 
-test-front-macros:
+test-front-macros: $(PLAIN_CELL_MODELS)
 	mkdir -p $(FRONT_BUILD)
 	$(SIM_RUN) +define+CBD_SRAM_MACROS $(SIM_SRAM_MODELS) -f $(FRONT_FILES) --top tb_cbd_front \
 		| tee $(FRONT_BUILD)/test-front-macros.log

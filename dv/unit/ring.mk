@@ -13,6 +13,6 @@ $(RING_TARGETS): test-ring-%:
 TESTS += test-ring-macros
 
 .PHONY: test-ring-macros
-test-ring-macros:
+test-ring-macros: $(PLAIN_CELL_MODELS)
 	@mkdir -p $(BUILD)/ring
 	$(SIM_RUN) +define+CBD_SRAM_MACROS $(SIM_SRAM_MODELS) -f $(RING_LIST) --top tb_cbd_sample_ring +test=random | tee $(BUILD)/ring/macros.log

@@ -18,6 +18,6 @@ test-divider:
 TESTS += test-scanner-macros
 
 .PHONY: test-scanner-macros
-test-scanner-macros:
+test-scanner-macros: $(PLAIN_CELL_MODELS)
 	@mkdir -p $(BUILD)/scanner
 	$(SIM_RUN) +define+CBD_SRAM_MACROS $(SIM_SRAM_MODELS) -f $(SCANNER_LIST) --top tb_cbd_scanner +test=tones | tee $(BUILD)/scanner/macros.log
