@@ -22,17 +22,19 @@ POWER_RATIO_MAX ?= 0.20
 
 # The load: from 1,024 samples after the first BUSY poll with all 32 contexts busy, 256 samples
 # (two scanner frames, 213,248 cycles). The empty band: samples 1,024 to 2,943 of the noise
-# test, before its first burst starts and after the scanner has filled its moving sums.
+# test, before its first burst starts and after the scanner has filled its moving sums. Each run
+# ends when its window closes, once the records sent so far have matched the model, so a power
+# run does not stand for a pass of its test.
 POWER_load_TEST := capacity
-POWER_load_WINDOW := +VCD_BUSY=32 +VCD_FROM=1024 +VCD_SAMPLES=256
+POWER_load_WINDOW := +VCD_BUSY=32 +VCD_FROM=1024 +VCD_SAMPLES=256 +VCD_STOP
 POWER_idle_TEST := noise
-POWER_idle_WINDOW := +VCD_FROM=1024 +VCD_SAMPLES=1920
+POWER_idle_WINDOW := +VCD_FROM=1024 +VCD_SAMPLES=1920 +VCD_STOP
 
 # The noise test runs near the scanner rate, where the scanner works half of the time. The same
 # window of the capacity test, before its first burst, gives the empty band at the nominal rate.
 # It is reported beside the required case.
 POWER_quiet_TEST := capacity
-POWER_quiet_WINDOW := +VCD_FROM=1024 +VCD_SAMPLES=1920
+POWER_quiet_WINDOW := +VCD_FROM=1024 +VCD_SAMPLES=1920 +VCD_STOP
 POWER_CASES := load idle quiet
 
 POWER_SIM_ARGS = +define+CBD_SRAM_MACROS $(SIM_SRAM_MODELS) $(SIM_DUMP_FLAGS) $(TB_SIM_ARGS)
@@ -40,11 +42,13 @@ POWER_SIM_ARGS = +define+CBD_SRAM_MACROS $(SIM_SRAM_MODELS) $(SIM_DUMP_FLAGS) $(
 .PHONY: power power-vcd power-check-netlist
 
 define power_rules
-$$(POWER_OUT)/$(1).vcd: $$(wildcard rtl/*.sv dv/tb/*.sv dv/tests/*.svh dv/model/*.c dv/channel/*.c)
+$$(POWER_OUT)/$(1).vcd: $$(wildcard rtl/*.sv dv/tb/*.sv dv/tests/*.svh dv/model/*.c dv/channel/*.c) \
+		$$(PLAIN_CELL_MODELS)
 	@mkdir -p $$(POWER_OUT)
 	$$(SIM_RUN) $$(POWER_SIM_ARGS) +TEST=$$(POWER_$(1)_TEST) +SEED_NAME=top_$$(POWER_$(1)_TEST) \
 		+VCD=$$@.part $$(POWER_$(1)_WINDOW) 2>&1 | tee $$(POWER_OUT)/$(1).sim.log
 	grep -q "activity dump closes" $$(POWER_OUT)/$(1).sim.log
+	grep -q "stopped after the activity dump" $$(POWER_OUT)/$(1).sim.log
 	mv $$@.part $$@
 
 $$(POWER_OUT)/$(1).activity.tcl: $$(POWER_OUT)/$(1).vcd $$(POWER_NETLIST) scripts/power_map.py

@@ -753,7 +753,9 @@ module tb_cbd_top;
   // +VCD=file dumps the block for the power flow over +VCD_SAMPLES samples from sample +VCD_FROM.
   // With +VCD_BUSY=n the window opens +VCD_FROM samples after the first BUSY poll that finds at
   // least n contexts busy. The dump opens and closes on a rising edge, so the window is a whole
-  // number of cycles.
+  // number of cycles. With +VCD_STOP the run ends once the window has closed, and fails unless
+  // every record sent so far matched a model record and no error was seen. Such a run does not
+  // pass the test.
   int unsigned dump_busy;
   longint dump_busy_sample = -1;
 
@@ -780,8 +782,27 @@ module tb_cbd_top;
       $dumpoff;
       $dumpflush;
       tb_info($sformatf("activity dump closes at sample %0d, cycle %0d", sample_count, cycle));
+      if ($test$plusargs("VCD_STOP")) stop_after_dump();
     end
   end
+
+  function automatic void stop_after_dump();
+    collect_model_records();
+    if (dut_unmatched.size() != 0)
+      tb_error($sformatf("%0d records without a model record at the end of the dump",
+                         dut_unmatched.size()));
+    tb_info($sformatf(
+            "stopped after the activity dump: %0d records, %0d matched with the model, %0d model records pending, %0d errors",
+            dut_records.size(),
+            records_matched,
+            model_unmatched.size(),
+            errors
+            ));
+    if (errors != 0)
+      $fatal(1, "tb_cbd_top: %s: FAILED before the end of the activity dump with %0d errors",
+             test_name, errors);
+    $finish;
+  endfunction
 
   // BUSY POLL
 
