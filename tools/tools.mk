@@ -8,11 +8,18 @@ SIM_RUN = $(SIM) $(SIM_FLAGS)
 # Start the named modules from random two-state values drawn from SEED
 sim_random_start = --two-state=random:$(SEED) $(foreach module,$(1),--two-state-module $(module))
 
-# Behavioural models of the SRAM macros, for builds with CBD_SRAM_MACROS
-SIM_SRAM_MODELS = +define+FUNCTIONAL -v $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v -v $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v -y $(SRAM_MODEL_DIR) +libext+.v $(addprefix -v ,$(SRAM_CORE_MODELS))
+SIM_CELL_UDPS = -v $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
+SIM_MACRO_MODELS = -y $(SRAM_MODEL_DIR) +libext+.v $(addprefix -v ,$(SRAM_CORE_MODELS))
 
-# Netlists without timing annotation: the cell and SRAM macro models with their specify blocks off
-SIM_NETLIST_MODELS = -nospecify $(SIM_SRAM_MODELS)
+# Behavioural models of the SRAM macros, for builds with CBD_SRAM_MACROS. The clock gate cell comes
+# from the copy without specify blocks, because -nospecify leaves Poppy as slow on the cell's
+# zero-delay module paths as with them on.
+SIM_SRAM_MODELS = +define+FUNCTIONAL $(SIM_CELL_UDPS) -v $(PLAIN_CELL_MODELS) $(SIM_MACRO_MODELS)
+
+# Netlists without timing annotation: the PDK's cell and SRAM macro models with their specify
+# blocks off
+SIM_NETLIST_MODELS = -nospecify +define+FUNCTIONAL $(SIM_CELL_UDPS) -v $(CELL_MODEL_SOURCE) \
+	$(SIM_MACRO_MODELS)
 
 # Dumps of unpacked arrays too, for the activity of the power flow
 SIM_DUMP_FLAGS = +vcd_arrays
