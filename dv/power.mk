@@ -37,13 +37,17 @@ POWER_quiet_TEST := capacity
 POWER_quiet_WINDOW := +VCD_FROM=1024 +VCD_SAMPLES=1920 +VCD_STOP
 POWER_CASES := load idle quiet
 
-POWER_SIM_ARGS = +define+CBD_SRAM_MACROS $(SIM_SRAM_MODELS) $(SIM_DUMP_FLAGS) $(TB_SIM_ARGS)
+# The dumps take a functional model of the clock gate cell. The PDK's model has nets inside each of
+# its several hundred gates that toggle with the clock, which took the dump of the empty band to
+# 2.3 GB, and the cell's pins carry the same waveforms with either model.
+POWER_GATE_MODEL := dv/models/sg13g2_slgcp_1.sv
+POWER_SIM_ARGS = +define+CBD_SRAM_MACROS $(POWER_GATE_MODEL) $(SIM_SRAM_MODELS) $(SIM_DUMP_FLAGS) $(TB_SIM_ARGS)
 
 .PHONY: power power-vcd power-check-netlist
 
 define power_rules
 $$(POWER_OUT)/$(1).vcd: $$(wildcard rtl/*.sv dv/tb/*.sv dv/tests/*.svh dv/model/*.c dv/channel/*.c) \
-		$$(PLAIN_CELL_MODELS)
+		$$(PLAIN_CELL_MODELS) $$(POWER_GATE_MODEL)
 	@mkdir -p $$(POWER_OUT)
 	$$(SIM_RUN) $$(POWER_SIM_ARGS) +TEST=$$(POWER_$(1)_TEST) +SEED_NAME=top_$$(POWER_$(1)_TEST) \
 		+VCD=$$@.part $$(POWER_$(1)_WINDOW) 2>&1 | tee $$(POWER_OUT)/$(1).sim.log
