@@ -537,14 +537,16 @@ Each context owns a 2,048-entry region of the record SRAM, one byte per symbol (
 Idle control
 ------------
 
-The unit domains, the register banks, the RAM enables, the wake-up terms and the assertions below are built. ``cbd_idle_ctrl`` holds the gates of the ``sched``, ``front``, ``back``, ``sync``, ``record`` and ``alloc`` domains, and the scanner holds the gates of ``scan`` and ``engine``. Every bank has its own gate fed from ``clk_i`` (the units on a domain clock take it as ``free_clk_i``), and ``cbd_top`` drives ``test_en_i`` of every gate from ``gate_test_en``. The ring runs on ``clk_i``.
+The unit domains, the register banks, the RAM enables, the wake-up terms and the assertions below are built. ``cbd_idle_ctrl`` holds the gates of the ``sched``, ``front``, ``back``, ``sync``, ``record`` and ``alloc`` domains, and the scanner holds the gates of ``scan``, ``engine``, ``fft`` and ``bins``. Every bank has its own gate fed from ``clk_i`` (the units on a domain clock take it as ``free_clk_i``), and ``cbd_top`` drives ``test_en_i`` of every gate from ``gate_test_en``. The ring runs on ``clk_i``.
 
 With the unit domains alone, before the register banks were gated, ``make power`` put the empty band at 27.2% of the 32-burst load (14.2 mW against 52.1 mW at the typical corner), where the limit is 20%. The gating lowered both figures, from 38.1 mW and 130.4 mW with the single pipeline gate, because the allocator and the job pipeline now run only on their own work in the load as well. Two units drew nearly all of the empty band:
 
 - the register file (6.5 mW), which ran on ``clk_i`` until its banks were gated;
 - the scanner (7.2 mW), because the noise test runs near the scanner rate, where the engine works about half of the time.
 
-At the nominal rate the scanner drew 0.7 mW and the empty band 14.7% of the load. The figure with the register banks has not been measured yet.
+At the nominal rate the scanner drew 0.7 mW and the empty band 14.7% of the load.
+
+With every register bank gated, ``make power`` gave 21.5 mW for the load and 8.26 mW for the empty band, which is 38.4%. The banks took the load down by more than half, while the empty band kept the scanner, which drew 6.7 mW of it (5.2 mW in its flops). In the noise test the engine runs for about half of the cycles, and all of its 2,421 flops took every edge of the engine clock for the whole frame, although the FFT (496 flops) and the bin pass (1,788 flops) work one after the other, for about 4,200 and 1,300 cycles. We therefore split the engine clock. The FFT and the bin pass each get a domain of their own (``fft`` and ``bins``), opened only in their own phase, and ``engine`` keeps the frame registers, the shared product register and the FFT RAM.
 
 A single burst at the live edge needs one job of about 700 cycles every 64 samples, that is every 53,333 cycles at the nominal rate, and the scanner works about 5,700 of every 106,667 cycles. We therefore gate each unit by its own work and each register bank by its own writes, not the whole pipeline by the busy set.
 
@@ -565,7 +567,9 @@ Domain         Flops                                       Enable
 ``sync``       ``cbd_frame_sync``, ``cbd_esn0``            ``back_valid``, ``sync_active``
 ``record``     ``cbd_record_out``                          ``rec_write``, ``sync_init``, ``finish_valid``, ``record_active``
 ``scan``       ``cbd_scanner`` frame control, peak FIFO    ``tick_near``, ``scan_active``
-``engine``     FFT and bin pass of the scanner             ``start``, ``busy_q`` (as built)
+``engine``     scanner frame registers and FFT RAM         ``start``, ``busy_q`` (as built)
+``fft``        ``cbd_scanner_fft``                         ``start``, ``engine_q == EngineFft``
+``bins``       ``cbd_scanner_bins``, ``bins_product_q``    ``fft_done``, ``engine_q == EngineBins``
 ``alloc``      ``cbd_allocator`` control                   ``peak_valid``, ``last_word``, ``alloc_active``
 =============  ==========================================  ================================================================
 
@@ -588,7 +592,7 @@ The estimator, the CORDIC and the divider of the back only run while ``st_q`` is
 
 The finish valid of frame sync is the state ``StFinish``, so ``state_q != StIdle`` keeps frame sync open while a finish waits. It can wait, because the record unit drops ``finish_ready_o`` in the cycle after it takes a fresh finish, while ``row1_pending_q`` writes the second header row. ``flush_q`` writes a completed word to the record RAM in the cycle after the fourth soft value of that word, when frame sync may have sent nothing more.
 
-The scanner has one ``busy_q``, a flop of its frame control in the ``scan`` domain. The engine enable reads it, and it is covered by the scan enable, because ``start`` needs ``pending_q``. The scanner's ``tick_i`` is the ring's ``frame_tick``, which has ``s_axis_tvalid_i`` in its cone. The scan enable takes ``tick_near`` in its place, which is high while the write count is 124 to 127 modulo 128. It covers the tick (count 127), and it also clocks the two cycles before the tick, in which the frame control forms the frame number of the tick from the count (``frame_low_q``, ``count_frame_q``). At the nominal rate the term holds the domain open for about 3% of the cycles.
+The scanner has one ``busy_q``, a flop of its frame control in the ``scan`` domain. The engine enable reads it, and it is covered by the scan enable, because ``start`` needs ``pending_q``. The ``fft`` and ``bins`` enables imply the engine enable. ``engine_q`` is ``EngineFft`` from the edge after ``start`` to the edge that ends ``FftDone``, and ``EngineBins`` from there to the edge that ends ``BinsDone``, so each sub-unit is clocked from the cycle its start arrives until it is back in its idle state. The bin pass reads ``bins_product_q`` only in its own phase, so that register takes the ``bins`` clock. The scanner's ``tick_i`` is the ring's ``frame_tick``, which has ``s_axis_tvalid_i`` in its cone. The scan enable takes ``tick_near`` in its place, which is high while the write count is 124 to 127 modulo 128. It covers the tick (count 127), and it also clocks the two cycles before the tick, in which the frame control forms the frame number of the tick from the count (``frame_low_q``, ``count_frame_q``). At the nominal rate the term holds the domain open for about 3% of the cycles.
 
 A token in flight is always covered. Between two units it is a valid that opens the receiver, and a valid held against a low ready keeps the sender's active term high. Inside a unit it is an accepted token in the active term. A record write or an init pulse from frame sync opens the record unit in the cycle of the pulse, and a record in the queue or on ``m_axis`` keeps it open until the cycle in which the last word is accepted. A sender of a pulse stays open for the cycle after it, because its pulse register must return to zero on a clocked edge.
 

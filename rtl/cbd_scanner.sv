@@ -225,6 +225,30 @@ module cbd_scanner #(
     end
   end
 
+  // FFT AND BIN PASS CLOCKS
+
+  logic clk_fft;
+  logic clk_bins;
+  logic fft_enable;
+  logic bins_enable;
+
+  assign fft_enable  = start || engine_q == EngineFft;
+  assign bins_enable = fft_done || engine_q == EngineBins;
+
+  cbd_clock_gate u_fft_gate (
+      .clk_i    (clk_i),
+      .en_i     (fft_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_fft)
+  );
+
+  cbd_clock_gate u_bins_gate (
+      .clk_i    (clk_i),
+      .en_i     (bins_enable),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_bins)
+  );
+
   // SHARED FFT RAM AND MULTIPLIER
 
   logic                       fft_ram_en;
@@ -268,7 +292,7 @@ module cbd_scanner #(
   // The bin pass takes each product a cycle late, which keeps its power sum off the multiplier
   logic signed [ProductW-1:0] bins_product_q;
 
-  always_ff @(posedge clk_engine) begin
+  always_ff @(posedge clk_bins) begin
     bins_product_q <= mul_p;
   end
 
@@ -278,7 +302,7 @@ module cbd_scanner #(
       .req_t(req_t),
       .rsp_t(rsp_t)
   ) u_fft (
-      .clk_i           (clk_engine),
+      .clk_i           (clk_fft),
       .rst_ni          (rst_ni),
       .start_i         (start),
       .base_i          ({frame_q, FrameStepW'(0)}),
@@ -308,7 +332,7 @@ module cbd_scanner #(
       .scan_cfg_t(scan_cfg_t),
       .peak_t    (peak_t)
   ) u_bins (
-      .clk_i       (clk_engine),
+      .clk_i       (clk_bins),
       .free_clk_i  (clk_i),
       .test_en_i   (test_en_i),
       .rst_ni      (rst_ni),
@@ -458,6 +482,10 @@ module cbd_scanner #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) engine_enable |-> scan_enable)
   else $error("cbd_scanner: engine enable outside the scan enable");
 
+  fft_in_engine_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fft_enable || bins_enable |-> engine_enable)
+  else $error("cbd_scanner: FFT or bin pass enable outside the engine enable");
+
   // Only a run with the gates forced open can show a change in a cycle the gate would hold back
   scan_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) test_en_i && !scan_enable |=> $stable(
@@ -470,6 +498,18 @@ module cbd_scanner #(
       {engine_q, ring_req_valid_o, push_valid, frame_event_o}
   ))
   else $error("cbd_scanner: engine changed in a cycle with its enable low");
+
+  fft_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_en_i && !fft_enable |=> $stable(
+      {ring_req_valid_o, fft_ram_en, fft_done}
+  ))
+  else $error("cbd_scanner: FFT changed in a cycle with its enable low");
+
+  bins_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_en_i && !bins_enable |=> $stable(
+      {push_valid, bins_ram_en, engine_done}
+  ))
+  else $error("cbd_scanner: bin pass changed in a cycle with its enable low");
 
   count_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !$isunknown(count_i))
