@@ -548,7 +548,7 @@ At the nominal rate the scanner drew 0.7 mW and the empty band 14.7% of the load
 
 With every register bank gated, ``make power`` gave 21.5 mW for the load and 8.26 mW for the empty band, which is 38.4%. At the nominal rate the empty band drew 2.13 mW (9.9%). The banks took the load down by more than half, while the empty band kept the scanner, which drew 6.7 mW of it (5.2 mW in its flops). In the noise test the engine runs for about half of the cycles, and all of its 2,421 flops took every edge of the engine clock for the whole frame, although the FFT (496 flops) and the bin pass (1,788 flops) work one after the other, for about 4,200 and 1,300 cycles. We therefore split the engine clock. The FFT and the bin pass each get a domain of their own (``fft`` and ``bins``), opened only in their own phase, and ``engine`` keeps the engine state, the frame registers and the FFT RAM.
 
-With the split, ``make power`` gave 21.2 mW for the load and 5.05 mW for the empty band, which is 23.8% and still above the 20% limit. The scanner's share of the empty band fell from 6.7 to 3.5 mW (2.2 mW in its flops). The rest of the empty band is spread over the ring (0.63 mW, mostly its 158 flops on ``clk_i``), the bank gates of the front (0.29 mW), the register file (0.18 mW), the scheduler (0.15 mW) and the record unit (0.13 mW). Within the scanner, the FFT flops still take every edge of the load and butterfly phases, and the registers of the bin pass take every edge of its phase, although most of them are written in one cycle of four and the replay store (``saved_q``, 500 flops) only in the first slots. These are the next places to gate.
+With the split, ``make power`` gave 21.2 mW for the load and 5.05 mW for the empty band, which is 23.8% and still above the 20% limit. At the nominal rate the empty band drew 1.80 mW (8.5%). The scanner's share of the empty band fell from 6.7 to 3.5 mW (2.2 mW in its flops). The rest of the empty band is spread over the ring (0.63 mW, mostly its 158 flops on ``clk_i``), the bank gates of the front (0.29 mW), the register file (0.18 mW), the scheduler (0.15 mW) and the record unit (0.13 mW). Within the scanner, the FFT flops still take every edge of the load and butterfly phases, and the registers of the bin pass take every edge of its phase, although most of them are written in one cycle of four and the replay store (``saved_q``, 500 flops) only in the first slots. These are the next places to gate.
 
 A single burst at the live edge needs one job of about 700 cycles every 64 samples, that is every 53,333 cycles at the nominal rate, and the scanner works about 5,700 of every 106,667 cycles. We therefore gate each unit by its own work and each register bank by its own writes, not the whole pipeline by the busy set.
 
