@@ -58,7 +58,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | clock | 64 MHz | 64 MHz (15.625 ns) in every timing figure below | `synth`, `pnr` |
-| top-level records against the model | every word | 36 tests of `make test` pass (32 in the default build, 6 of them with every clock gate forced open, and 4 in the reduced builds), every record matched. On the SRAM macro models the modes tests at 4,800 and 2,400 baud passed in a full run of this build | `test-top-*`, `test-macros` |
+| top-level records against the model | every word | 37 tests of `make test` pass (33 in the default build, 6 of them with every clock gate forced open, and 4 in the reduced builds), every record matched. On the SRAM macro and gate cell models the modes tests and the capacity test passed, on the RTL before the scanner's engine clock was split | `test-top-*`, `test-macros` |
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 434 samples (5.7 ms) | `test-top-capacity` |
 | BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.58 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.39 dB / 0.47 dB | `curves` |
@@ -76,7 +76,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | routed netlist of each unit equal to its RTL | proved | 8 of 9 proved (ring, register file, record unit, scheduler, frame sync, allocator, front, back), scanner undecided (miss) | `pnr`, `equivalence` |
 | synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
-| empty band over the 32-burst load, typical corner | 20% | not measured with the register banks, because the load run on the macro models did not finish. With the unit domains alone, before the banks: 27.2% (14.2 of 52.1 mW), 14.7% at the nominal sample rate (miss) | `power` |
+| empty band over the 32-burst load, typical corner | 20% | 23.8% (5.05 of 21.18 mW) with the noise test near the scanner rate, 8.5% (1.80 mW) at the nominal sample rate (miss) | `power` |
 | pipeline domains enabled with no context busy, noise test | 0 | 0 cycles (scanner frame control and engine open about 55% of the cycles at the test's sample rate) | `test-top-noise` |
 | RTL lines and branches over the top-level tests | 90% each | not measured on this RTL (see the known issues) | `coverage` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
@@ -107,7 +107,8 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
 - The frame sync and the scanner are synthesized for layout in the synthesis tool's provable mode. For the frame sync it costs about 16% in cells and 3.4 ns of setup slack at the slow corner, and a build without it has not been tried since the store fix. The scanner is smaller and faster in that mode. The mode does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672.
-- The empty-band power of the full gating (unit domains and register banks) has not been measured: the capacity run on the macro models, which gives the load activity, did not finish in a loaded session. The figure in the table is from the unit domains alone, where the register file (6.5 mW) and the scanner (7.2 mW, working about half of the time at the noise test's sample rate) drew almost all of the empty band. The register banks take the register file off the free-running clock.
+- The empty band draws 23.8% of the 32-burst load (`power`, limit 20%), after one design attempt of two, which split the scanner's engine clock into an FFT and a bin-pass domain (38.4% before it, 8.26 to 5.05 mW). The scanner still draws 3.5 mW of it, because the noise test feeds samples near the scanner rate, where the engine works about half of the cycles. At the nominal sample rate the empty band draws 8.5%. The rest of the empty band is the ring's 158 flops on the free clock (0.63 mW), the front's bank gates (0.29 mW) and the bin-pass registers, and a second attempt has not been made.
+- The power runs dump with a functional model of the clock-gate cell, because the PDK model's internal nets made 98% of the dump. The two were compared over 2,699 cycles only, in which the scanner engine does not run. A power run ends when its window closes, before any record is sent, so its check that the records so far matched is empty.
 - Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
 - The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one.
 - Flop RAM rows are gated only in arrays of 4,096 bits or less, and the bank hold checks are compiled only in the runs with the gates forced open (`test-top-banks-open-*`). The proofs use a clock gate that passes every edge, so they cover the hold multiplexers but not the gate enables. The cover points of the gating in `cbd_top` are counted only in the coverage build.
@@ -118,7 +119,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
 - Line and branch coverage has not been measured on this RTL, and `coverage` is not in CI. The Verilator build of the testbench now builds in about four minutes (its 20 MB test process file is compiled without optimization, where it took over half an hour with it) and passes `modes-4800` with the same record digest as the simulator, but that test took 348 s for 936,065 cycles, so the capacity test alone would take over an hour. The two-state start also left the reset synchronizer at zero, so flops behind closed clock gates kept zero through reset, and the testbench now starts that synchronizer at one in Verilator runs. `test-top-random-start` is not part of the coverage runs, because Verilator's random initial values also reach the testbench's own variables.
-- The top-level tests on the PDK's SRAM macro and clock-gate cell models (`test-top-macros-modes-4800`, `-modes-2400` and `-capacity`) run as `make test-macros`, outside `make test` and CI. With a gate cell on every register bank they became the longest runs, about half an hour for the modes test at 4,800 baud and well over an hour for the capacity test. The modes tests passed in a full run of this build, and the capacity test has not been run to its end on this RTL.
+- The top-level tests on the PDK's SRAM macro and clock-gate cell models (`test-top-macros-modes-4800`, `-modes-2400` and `-capacity`) run as `make test-macros`, outside `make test` and CI. They read a copy of the PDK cell models without specify blocks, because the cell's zero-delay module paths made them slow even with the simulator's option that drops specify blocks. All three passed, with the same record digests as the RTL runs, in 12, 20 and 105 minutes on a loaded machine, but on the RTL before the scanner's engine clock was split. The gate-level runs (`gatesim`) still read the PDK models as shipped.
 - CI has not been timed on a two-core machine.
 
 The tools are described in `tools/README.rst`.
