@@ -94,9 +94,9 @@ endef
 
 $(foreach test,$(TB_MACRO_TESTS),$(eval $(call tb_macro_rule,$(test))))
 
-# With a clock gate cell on every register bank the runs on the macro models became the longest in
-# make test (about half an hour for the modes test at 4,800 baud and well over an hour for the
-# capacity test), so they run as test-macros, outside make test.
+# With a clock gate cell on every register bank the runs on the macro models are the longest of the
+# top-level runs (12 minutes for the modes test at 4,800 baud and 105 for the capacity test on a
+# loaded machine), so they run as test-macros, outside make test.
 .PHONY: test-macros
 test-macros: $(addprefix test-top-macros-,$(TB_MACRO_TESTS))
 
