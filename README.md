@@ -34,10 +34,10 @@ The specification is in `doc/interface.rst` (ports, registers, record format) an
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make -j$(nproc) formal mutants lint test elab
+make -j$(nproc) coverage formal mutants lint test elab
 ```
 
-`lint` runs Verilator and slang on the four shipped builds. `test` runs the unit and top-level tests, the model checks, the proofs and the planted-fault runs on fixed seeds. `elab` runs the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets. `formal` runs every proof and reachability run, and `mutants` plants each of the 30 table rows in a copy and runs its test or the equivalence proof of its row. `make coverage` runs every top-level test of the default build in a Verilator build and fails below 90% of RTL lines or branches, but it is not part of CI yet (see the known issues). Tests listed as known issues run at the end of `make test` and are reported without failing it.
+`lint` runs Verilator and slang on the four shipped builds. `test` runs the unit and top-level tests, the model checks, the proofs and the planted-fault runs on fixed seeds. `elab` runs the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets. `formal` runs every proof and reachability run, and `mutants` plants each of the 30 table rows in a copy and runs its test or the equivalence proof of its row. `coverage` runs every top-level test of the default build in a Verilator build and fails below 90% of RTL lines or branches, and it lists the test plan's cover points as hit or not. Tests listed as known issues run at the end of `make test` and are reported without failing it.
 
 Longer runs have targets of their own:
 
@@ -78,7 +78,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
 | empty band over the 32-burst load, typical corner | 20% | 23.8% (5.05 of 21.18 mW) with the noise test near the scanner rate, 8.5% (1.80 mW) at the nominal sample rate (miss) | `power` |
 | pipeline domains enabled with no context busy, noise test | 0 | 0 cycles (scanner frame control and engine open about 55% of the cycles at the test's sample rate) | `test-top-noise` |
-| RTL lines and branches over the top-level tests | 90% each | not measured on this RTL (see the known issues) | `coverage` |
+| RTL lines and branches over the top-level tests | 90% each | 98.2% of lines and 95.8% of branches over the 26 top-level tests of the default build, 89 points excluded with reasons and 91 that Verilator does not count left out, 25 of 40 cover points hit (on the RTL before the scanner's engine clock was split) | `coverage` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
 | record unit proof, 4 contexts | proved | order, whole records, release and no loss, bounded to 24 cycles | `formal-record` |
 | allocator ownership proof, 4 contexts | proved | k-induction passes at depth 6 | `formal-allocator` |
@@ -118,8 +118,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - A pilot check waits for the next symbol beat, so a burst whose pilot block ends in the last job before the input stops stays busy until more samples arrive.
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
-- Line and branch coverage has not been measured on this RTL, and `coverage` is not in CI. The Verilator build of the testbench now builds in about four minutes (its 20 MB test process file is compiled without optimization, where it took over half an hour with it) and passes `modes-4800` with the same record digest as the simulator, but that test took 348 s for 936,065 cycles, so the capacity test alone would take over an hour. The two-state start also left the reset synchronizer at zero, so flops behind closed clock gates kept zero through reset, and the testbench now starts that synchronizer at one in Verilator runs. `test-top-random-start` is not part of the coverage runs, because Verilator's random initial values also reach the testbench's own variables.
+- Coverage misses 15 of the 40 cover points of the test plan, among them an abort in the scheduler and the front, an OVERRUN record, a record with the slip field set, a full tone table and the drop, overrun and late-frame interrupts, so no top-level test reaches those events (`coverage`). The branches of `cbd_divider`, `cbd_regs` and `cbd_scheduler` are below 90% each (the hold arms of gated register banks, which only the runs with the gates forced open take, are not in the coverage set). Verilator gives no counter to 91 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. The coverage target takes about 20 minutes on 8 cores and 106 CPU minutes in all, so CI on two cores has not been timed.
 - The top-level tests on the PDK's SRAM macro and clock-gate cell models (`test-top-macros-modes-4800`, `-modes-2400` and `-capacity`) run as `make test-macros`, outside `make test` and CI. They read a copy of the PDK cell models without specify blocks, because the cell's zero-delay module paths made them slow even with the simulator's option that drops specify blocks. All three passed, with the same record digests as the RTL runs, in 12, 20 and 105 minutes on a loaded machine, but on the RTL before the scanner's engine clock was split. The gate-level runs (`gatesim`) still read the PDK models as shipped.
-- CI has not been timed on a two-core machine.
 
 The tools are described in `tools/README.rst`.
