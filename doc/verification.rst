@@ -336,84 +336,11 @@ We measured the build and the runs on a shared machine with a load average of 30
      - not run
      - 20 s of CPU
 
-The whole build with the test process files at ``-O0`` was not timed here, because it was stopped part way to free the machine for the runs. The coverage runs below used the model of the build with every fast file at ``-O2``, made before ``cbd_tb_coverage.vlt`` took the testbench's points out. Its RTL points are the same, and its list of points that the model cannot count matches that of the stopped build point for point. The model runs at about 15,000 cycles per CPU second. The top-level tests of the default build add up to about 92 million cycles, so the coverage runs need about 100 CPU minutes, and the capacity tests (11.7 million cycles) about 13 minutes each. A profile of ``modes-4800`` puts about 45% of the time in Verilator's scheduling of the many clocked processes and about 9% in its assertion control, so a further option of the C++ compiler would gain little. The ``--x-assign`` and ``--x-initial`` settings were not measured.
+The whole of ``make coverage`` (build, 26 runs and the summary) took 19.5 minutes on the idle machine with ``-j8``, 106 CPU minutes in all, and every run passed with its records matched with the model. The capacity test alone takes about 12 CPU minutes, so the long runs start first.
 
 Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
 
-The full set has not yet run to its end. On the loaded machine each run got about a tenth of a core at first, and in the time available twenty-one tests finished in the coverage build. Every one passed with the record digest of the simulator.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Test
-     - Cycles
-     - CPU seconds
-   * - ``adjacent-bins``
-     - 1,533,536
-     - 98
-   * - ``apb``
-     - 314,730
-     - 20
-   * - ``backpressure``
-     - 1,868,128
-     - 135
-   * - ``band-edge``
-     - 4,278,286
-     - 286
-   * - ``capacity``
-     - 11,716,444
-     - 706
-   * - ``long-burst``
-     - 2,785,032
-     - 190
-   * - ``lost``
-     - 1,415,630
-     - 98
-   * - ``moderate``
-     - 2,130,080
-     - 145
-   * - ``modes-2400``
-     - 1,465,665
-     - 101
-   * - ``modes-4800``
-     - 936,065
-     - 61
-   * - ``no-uw``
-     - 791,697
-     - 50
-   * - ``noise``
-     - 2,464,769
-     - 185
-   * - ``oqpsk-timing``
-     - 1,233,696
-     - 83
-   * - ``reset-idle``
-     - 2,030,117
-     - 132
-   * - ``reset-traffic``
-     - 4,006,939
-     - 271
-   * - ``reset``
-     - 2,457,553
-     - 185
-   * - ``ring-wrap``
-     - 2,182,670
-     - 157
-   * - ``stop-early``
-     - 1,422,048
-     - 99
-   * - ``wake``
-     - 888,325
-     - 58
-   * - ``writes``
-     - 1,821,500
-     - 129
-   * - ``x-start``
-     - 611,891
-     - 39
-
-Their data, merged and summarized with the same command as ``make coverage``, give the figures below. More tests can only add hits, so the figures of the full set are at least these, as long as every run passes. The capacity-close, stall-ring, nominal and drop tests were not run in the coverage build.
+Over the 26 top-level tests of the default build ``make coverage`` gives the figures below, on the RTL before the scanner's engine clock was split into its FFT and bin-pass domains.
 
 .. list-table::
    :header-rows: 1
@@ -423,8 +350,8 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
      - Lines hit
      - Branches hit
    * - ``cbd_allocator.sv``
-     - 101 of 108 (93.5%)
-     - 90 of 96 (93.8%)
+     - 103 of 108 (95.4%)
+     - 91 of 96 (94.8%)
    * - ``cbd_back.sv``
      - 61 of 63 (96.8%)
      - 71 of 72 (98.6%)
@@ -448,10 +375,10 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
      - 12 of 14 (85.7%)
    * - ``cbd_esn0.sv``
      - 35 of 38 (92.1%)
-     - 42 of 45 (93.3%)
+     - 44 of 45 (97.8%)
    * - ``cbd_frame_sync.sv``
-     - 87 of 94 (92.6%)
-     - 75 of 81 (92.6%)
+     - 91 of 98 (92.9%)
+     - 78 of 83 (94.0%)
    * - ``cbd_front.sv``
      - 13 of 13 (100.0%)
      - 31 of 32 (96.9%)
@@ -464,12 +391,15 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
    * - ``cbd_matched_filter.sv``
      - 29 of 29 (100.0%)
      - 61 of 63 (96.8%)
+   * - ``cbd_ram_row.sv``
+     - 1 of 1 (100.0%)
+     - 1 of 2 (50.0%)
    * - ``cbd_record_out.sv``
-     - 91 of 98 (92.9%)
-     - 46 of 48 (95.8%)
+     - 97 of 98 (99.0%)
+     - 48 of 48 (100.0%)
    * - ``cbd_regs.sv``
-     - 122 of 122 (100.0%)
-     - 49 of 58 (84.5%)
+     - 119 of 119 (100.0%)
+     - 48 of 56 (85.7%)
    * - ``cbd_reset_sync.sv``
      - 1 of 1 (100.0%)
      - 2 of 2 (100.0%)
@@ -492,23 +422,23 @@ Their data, merged and summarized with the same command as ``make coverage``, gi
      - 2 of 2 (100.0%)
      - 4 of 4 (100.0%)
    * - ``cbd_sram_2p.sv``
-     - 3 of 3 (100.0%)
-     - 5 of 6 (83.3%)
+     - 2 of 2 (100.0%)
+     - 4 of 4 (100.0%)
    * - ``cbd_sync_correlator.sv``
      - 72 of 72 (100.0%)
-     - 30 of 35 (85.7%)
+     - 34 of 35 (97.1%)
    * - ``cbd_timing.sv``
-     - 87 of 93 (93.5%)
+     - 89 of 93 (95.7%)
      - 36 of 37 (97.3%)
    * - total
-     - 1159 of 1191 (97.3%)
-     - 943 of 996 (94.7%)
+     - 1170 of 1192 (98.2%)
+     - 954 of 996 (95.8%)
 
-Five units are below 90% of branches in this subset (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler``, ``cbd_sram_2p`` and ``cbd_sync_correlator``), and the total is above it. From their source lines alone, most missed branches are of three kinds:
+Four units are below 90% of branches (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler`` and ``cbd_ram_row``), and the totals are above it. 15 of the 40 cover points are not hit. From their source lines alone, most missed branches are of three kinds:
 
 - the hold arm of a register bank behind its own clock gate (``ctrl_q`` in ``cbd_regs`` is one), which runs only when the gate passes an edge without a write, for example with ``gate_test_en`` in the ``-open`` runs that the coverage set does not hold yet,
 - saturation limits of the timing loop in ``cbd_timing``,
-- rare events that the five long tests are written to provoke, such as an overrun, a lapped ring read, a dropped or ignored detection and every context owned.
+- rare events that no top-level test reaches, such as an abort and an OVERRUN record, a lapped ring read, an ignored detection and a full tone table, which are also the cover points not hit.
 
 The last quadrant rotation of ``cbd_esn0`` (lines 194 to 196) and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed as well and have not been reviewed against the RTL yet.
 
