@@ -525,6 +525,52 @@ The slip watch ends a locked burst as LOST when its timing moves more than 1.25 
      - ``test-frame-sync``
      - yes
 
+Review of the scanner's engine clock split
+------------------------------------------
+
+The FFT and the bin pass of the scanner got clock gates of their own inside the engine domain, to bring down the empty-band power. This change was reviewed after its RTL had landed, from the requirements and the changed specification only, and the faults below are open in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - S1
+     - The text names only the reader of ``bins_product_q``. A register of the shared multiplier on the ``fft`` or ``bins`` clock that the other phase also needs would freeze, and every bin or every FFT product of a frame would be wrong.
+     - medium
+     - Open in the text. In the RTL the FFT takes the multiplier's combinational product and only the bin pass clocks and reads ``bins_product_q``. The text must say so, with an assertion that the FFT never reads it.
+     - scanner unit tests, ``test-top-noise``
+     - partly
+   * - S2
+     - No check catches an ``fft`` or ``bins`` output left high behind a closed gate, for example a peak push that would repeat on every edge of the ``scan`` domain. The quiet and clocked-channel checks name only the ``engine`` enable.
+     - medium
+     - Open. Quiet checks for ``fft`` and ``bins`` with ``engine_q`` as their active terms, and the scanner's read and event channels checked against those enables.
+     - none yet
+     - no
+   * - S3
+     - The text does not say where the learning restart and the history slot are kept, so a write by frame control to a bin-pass register at ``start`` or at a tick would be lost with the ``bins`` gate closed.
+     - medium
+     - Open. The text must state that the bin pass takes per-frame values only from the engine's frame registers. Not checked against the RTL.
+     - scanner unit tests (late frames)
+     - partly
+   * - S4
+     - ``fft_done`` was not defined. A registered done pulse would stay high behind the closed ``fft`` gate and run the bin pass twice.
+     - low
+     - In the RTL ``fft_done`` is the decode of the ``FftDone`` state. The text must say so.
+     - scanner unit tests
+     - yes
+   * - S5
+     - The empty band stays at 23.8% of the load, and gating the bin-pass registers to one edge in four saves only about 0.7 mW of the 0.81 mW needed.
+     - high
+     - In the known issues. The FFT registers by phase, ``saved_q`` and the ring's free-running flops are the next candidates.
+     - ``power``
+     - yes
+
 Risk
 ----
 

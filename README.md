@@ -108,6 +108,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - The frame sync and the scanner are synthesized for layout in the synthesis tool's provable mode. For the frame sync it costs about 16% in cells and 3.4 ns of setup slack at the slow corner, and a build without it has not been tried since the store fix. The scanner is smaller and faster in that mode. The mode does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672.
 - The empty band draws 23.8% of the 32-burst load (`power`, limit 20%), after one design attempt of two, which split the scanner's engine clock into an FFT and a bin-pass domain (38.4% before it, 8.26 to 5.05 mW). The scanner still draws 3.5 mW of it, because the noise test feeds samples near the scanner rate, where the engine works about half of the cycles. At the nominal sample rate the empty band draws 8.5%. The rest of the empty band is the ring's 158 flops on the free clock (0.63 mW), the front's bank gates (0.29 mW) and the bin-pass registers, and a second attempt has not been made.
+- The scanner's engine clock split was reviewed only after its RTL had landed. The review found the specification inexact on the shared multiplier's registers, on where the bin pass keeps its per-frame values and on `fft_done`, and found that no quiet check covers the new `fft` and `bins` domains (S1 to S4 in `doc/design_review.rst`, open).
 - The power runs dump with a functional model of the clock-gate cell, because the PDK model's internal nets made 98% of the dump. The two were compared over 2,699 cycles only, in which the scanner engine does not run. A power run ends when its window closes, before any record is sent, so its check that the records so far matched is empty.
 - Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
 - The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one.
