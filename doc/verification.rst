@@ -340,7 +340,7 @@ The whole of ``make coverage`` (build, 26 runs and the summary) took 19.5 minute
 
 Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
 
-Over the 26 top-level tests of the default build ``make coverage`` gives the figures below, on the RTL before the scanner's engine clock was split into its FFT and bin-pass domains.
+Over the 26 top-level tests of the default build ``make coverage`` gives the figures below (the run of ``.ci/run`` on a clean clone).
 
 .. list-table::
    :header-rows: 1
@@ -411,10 +411,10 @@ Over the 26 top-level tests of the default build ``make coverage`` gives the fig
      - 38 of 42 (90.5%)
    * - ``cbd_scanner_bins.sv``
      - 18 of 18 (100.0%)
-     - 79 of 80 (98.8%)
+     - 78 of 80 (97.5%)
    * - ``cbd_scanner_fft.sv``
      - 88 of 88 (100.0%)
-     - 38 of 38 (100.0%)
+     - 37 of 38 (97.4%)
    * - ``cbd_scheduler.sv``
      - 36 of 36 (100.0%)
      - 40 of 48 (83.3%)
@@ -432,7 +432,7 @@ Over the 26 top-level tests of the default build ``make coverage`` gives the fig
      - 36 of 37 (97.3%)
    * - total
      - 1170 of 1192 (98.2%)
-     - 954 of 996 (95.8%)
+     - 952 of 996 (95.6%)
 
 Four units are below 90% of branches (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler`` and ``cbd_ram_row``), and the totals are above it. 15 of the 40 cover points are not hit. From their source lines alone, most missed branches are of three kinds:
 

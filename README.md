@@ -78,7 +78,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
 | empty band over the 32-burst load, typical corner | 20% | 23.8% (5.05 of 21.18 mW) with the noise test near the scanner rate, 8.5% (1.80 mW) at the nominal sample rate (miss) | `power` |
 | pipeline domains enabled with no context busy, noise test | 0 | 0 cycles (scanner frame control and engine open about 55% of the cycles at the test's sample rate) | `test-top-noise` |
-| RTL lines and branches over the top-level tests | 90% each | 98.2% of lines and 95.8% of branches over the 26 top-level tests of the default build, 89 points excluded with reasons and 91 that Verilator does not count left out, 25 of 40 cover points hit (on the RTL before the scanner's engine clock was split) | `coverage` |
+| RTL lines and branches over the top-level tests | 90% each | 98.2% of lines and 95.6% of branches over the 26 top-level tests of the default build, 89 points excluded with reasons and 91 that Verilator does not count left out, 25 of 40 cover points hit | `coverage` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
 | record unit proof, 4 contexts | proved | order, whole records, release and no loss, bounded to 24 cycles | `formal-record` |
 | allocator ownership proof, 4 contexts | proved | k-induction passes at depth 6 | `formal-allocator` |
