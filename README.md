@@ -71,7 +71,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
 | setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.08 ns by the synthesis tool's estimate of the layout, -3.03 ns in the netlist as written (178 endpoints, -151 ns in all) | `synth` |
 | cells, area and flops, whole block | none set | 220,921 cells, 7.87 mm2 (4.44 mm2 in 15 SRAM macros), 34,784 flops | `synth` |
-| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (about 257,000 cells, 3.69 mm2 of cells and 4.44 mm2 of macros in all). The frame sync (30,334 cells) and the scanner (21,002) were laid out again on this RTL, the other seven on the RTL before the slip watch and the scanner clock split, which they do not contain | `pnr` |
+| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (about 257,000 cells, 3.69 mm2 of cells and 4.44 mm2 of macros in all). The frame sync (30,334 cells) and the scanner (21,002) were laid out again on this RTL, the other seven on the RTL before this build's shared flop-RAM row and register-unit tables, which the test logs show to be unchanged in function | `pnr` |
 | setup and hold slack of the 9 laid-out units, slow and fast corner | 0 | worst setup +1.13 ns (ring, slow corner), worst hold +0.029 ns (scanner, fast corner) | `pnr` |
 | routed netlist of each unit equal to its RTL | proved | 8 of 9 proved (ring, register file, record unit, scheduler, frame sync with the slip watch, allocator, front, back), scanner undecided on the RTL before its clock split and not run after it (miss) | `pnr`, `equivalence` |
 | synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
