@@ -1119,6 +1119,22 @@ module tb_cbd_frame_sync;
     return b;
   endfunction
 
+  // The tau of every beat from a payload beat on stands this far from the slope of the lock
+  function automatic burst_t slide(burst_t b, int beat, int tau);
+    b.slide_beat[b.slides] = beat;
+    b.slide_tau[b.slides]  = tau;
+    b.slides++;
+    return b;
+  endfunction
+
+  // LOST by the slip watch on a payload beat, with the data symbols written before it
+  function automatic burst_t watch_lost(burst_t b, int beat, int symbols);
+    b.want_status  = StatusLost;
+    b.want_symbols = symbols;
+    b.want_watch   = beat;
+    return b;
+  endfunction
+
   function automatic burst_t no_uw(burst_t b);
     b.want_status  = StatusNoUw;
     b.want_symbols = 0;
@@ -1610,32 +1626,21 @@ module tb_cbd_frame_sync;
 
     // One past the bound either way ends the burst on that beat, with the data symbols before it
     b = default_burst("slip watch, slide to +81921", 18, ModeBpsk, Rate4800);
-    b.slides = 1;
-    b.slide_beat[0] = 50;
-    b.slide_tau[0] = 81921;
-    b.want_status = StatusLost;
-    b.want_symbols = 50;
-    b.want_watch = 50;
+    b = slide(b, 50, 81921);
+    b = watch_lost(b, 50, 50);
     b.start = 64'h100_0000;
     bursts.push_back(b);
     b = default_burst("slip watch, slide to -81921", 19, Cfg.enable_qpsk ? ModeQpsk : ModeBpsk,
                       Rate2400);
-    b.slides = 1;
-    b.slide_beat[0] = 71;
-    b.slide_tau[0] = -81921;
-    b.want_status = StatusLost;
-    b.want_symbols = 71;
-    b.want_watch = 71;
+    b = slide(b, 71, -81921);
+    b = watch_lost(b, 71, 71);
     b.start = 64'h110_0000;
     bursts.push_back(b);
 
     // Exactly at the bound on both sides
     b = default_burst("slip watch, slides to +81920 and -81920", 20, ModeBpsk, Rate2400);
-    b.slides = 2;
-    b.slide_beat[0] = 30;
-    b.slide_tau[0] = 81920;
-    b.slide_beat[1] = 60;
-    b.slide_tau[1] = -81920;
+    b = slide(b, 30, 81920);
+    b = slide(b, 60, -81920);
     b.start = 64'h120_0000;
     bursts.push_back(b);
 
@@ -1644,22 +1649,14 @@ module tb_cbd_frame_sync;
     // symbol is not written.
     b = default_burst("slip watch, slide on the trigger beat", 21, ModeBpsk, Rate4800);
     b.payload = 300;
-    b.slides = 1;
-    b.slide_beat[0] = 272;
-    b.slide_tau[0] = 81921;
-    b.want_status = StatusLost;
-    b.want_symbols = 256;
-    b.want_watch = 272;
+    b = slide(b, 272, 81921);
+    b = watch_lost(b, 272, 256);
     b.start = 64'h130_0000;
     bursts.push_back(b);
     b = default_burst("slip watch, slide inside block 0", 22, ModeBpsk, Rate2400);
     b.payload = 300;
-    b.slides = 1;
-    b.slide_beat[0] = 261;
-    b.slide_tau[0] = -100000;
-    b.want_status = StatusLost;
-    b.want_symbols = 256;
-    b.want_watch = 261;
+    b = slide(b, 261, -100000);
+    b = watch_lost(b, 261, 256);
     b.start = 64'h140_0000;
     bursts.push_back(b);
 
@@ -1668,11 +1665,8 @@ module tb_cbd_frame_sync;
     b = default_burst("slip watch, passed check re-references", 23, ModeBpsk, Rate4800);
     b.payload = 400;
     b.want_symbols = 400;
-    b.slides = 2;
-    b.slide_beat[0] = 100;
-    b.slide_tau[0] = 60000;
-    b.slide_beat[1] = 273;
-    b.slide_tau[1] = 120000;
+    b = slide(b, 100, 60000);
+    b = slide(b, 273, 120000);
     b.start = 64'h150_0000;
     bursts.push_back(b);
 
@@ -1680,35 +1674,24 @@ module tb_cbd_frame_sync;
     // within the bound from the lock but 90000 from the new reference
     b = default_burst("slip watch, slide after a passed check", 24, ModeBpsk, Rate2400);
     b.payload = 400;
-    b.slides = 2;
-    b.slide_beat[0] = 272;
-    b.slide_tau[0] = 60000;
-    b.slide_beat[1] = 273;
-    b.slide_tau[1] = -30000;
-    b.want_status = StatusLost;
-    b.want_symbols = 257;
-    b.want_watch = 273;
+    b = slide(b, 272, 60000);
+    b = slide(b, 273, -30000);
+    b = watch_lost(b, 273, 257);
     b.start = 64'h160_0000;
     bursts.push_back(b);
 
     // The beat that takes the UW is not tested and sets the reference. Its tau is far from the
     // preamble's and from zero, and wraps past 2^32 at symbol 234.
     b = default_burst("slip watch, beat that takes the UW", 25, ModeBpsk, Rate4800);
-    b.slides = 2;
-    b.slide_beat[0] = -40;
-    b.slide_tau[0] = 300000;
-    b.slide_beat[1] = 0;
-    b.slide_tau[1] = -(234 << 18);
+    b = slide(b, -40, 300000);
+    b = slide(b, 0, -(234 << 18));
     b.start = 64'h170_0000;
     bursts.push_back(b);
     b = default_burst("slip watch, payload of one symbol", 26, ModeBpsk, Rate2400);
     b.payload = 1;
     b.want_symbols = 1;
-    b.slides = 2;
-    b.slide_beat[0] = 0;
-    b.slide_tau[0] = 1000000;
-    b.slide_beat[1] = 1;
-    b.slide_tau[1] = -1000000;
+    b = slide(b, 0, 1000000);
+    b = slide(b, 1, -1000000);
     b.start = 64'h180_0000;
     bursts.push_back(b);
 
