@@ -334,7 +334,7 @@ Phase and amplitude estimate
 Interpolation and normalization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The timing state tau is an unsigned Q16.16 count of MF samples. At the loop start tau = 4 L0, the timing integrator iota is 0, the carrier frequency nu is 0, and the step count k is 0.
+The timing state tau is an unsigned Q16.16 count of MF samples. At the loop start tau = 4 L0, the timing integrator iota is 0, the carrier frequency nu is 0, the step count k is 0, and the timing is not set (see Timing acquisition).
 
 The cubic Farrow interpolator at base n and fraction mu (16 bits) uses ``x[n-1]`` to ``x[n+2]``:
 
@@ -400,20 +400,65 @@ With the carrier gains (Kp, Ki) of the acquisition set before UW lock and of the
    nu    = sat(nu + ec * Ki, 32)
    theta = theta + nu + ((ec * Kp) << 4)                   mod 2^32
    iota  = sat(iota + rnd(et * Kit, 16), 24)                          tracking only
-   tau   = tau + 4 * 2^16 + ((et * Kpt) >>> (8 + 2 s)) + iota      mod 2^32
+   tau   = tau + 4 * 2^16 + ((et * Kpt) >>> (8 + 2 s)) + iota      mod 2^32    timing set
+   tau   = tau + 4 * 2^16                                           mod 2^32    timing not set
 
 s is 0 in acquisition and 1 in tracking. The switch to the tracking gains applies from the first step of the job after the one in which frame sync found the UW, the same job-boundary rule as the frequency correction. iota is not updated in acquisition, so it is 0 at the switch and the timing loop acquires as a first-order loop.
 
 The integrator step is rounded. With a plain shift the step is half a unit low on average and its dead band lies on one side of zero, so the integrator settles only where the detector output averages about +33. The mean timing error of the two clock-offset bursts of ``model-decode`` moved by 0.012 MF samples with the rounding.
 
-The loops start on the carrier symbols, which carry no timing information, so the timing loop meets the alternating preamble with the timing error of the start sample, up to half a symbol. With the integrator running in acquisition, that pull-in charged it to up to 3% of a symbol per step (8,000 in iota), which had not decayed by the end of the UW. The timing then slid a whole symbol within the UW, and the burst ended as LOST at the first pilot block with half of its bits wrong, or slid after lock and ended as LOST at a later pilot block. The old rule, iota held to 9 bits in tracking, only cut the charge back to +-970 ppm at lock, and the wide loop then kept iota at that limit for much of a burst.
+Before the timing acquisition below, the timing loop met the alternating preamble with the timing error of the start sample, up to half a symbol. With the integrator running in acquisition, that pull-in charged it to up to 3% of a symbol per step (8,000 in iota), which had not decayed by the end of the UW. The timing then slid a whole symbol within the UW, and the burst ended as LOST at the first pilot block with half of its bits wrong, or slid after lock and ended as LOST at a later pilot block. The old rule, iota held to 9 bits in tracking, only cut the charge back to +-970 ppm at lock, and the wide loop then kept iota at that limit for much of a burst.
 
 The loops are worked to a symbol clock offset of up to +-100 ppm, which moves the timing by 26 units of tau per step. At the BPSK data gain the first-order loop of the acquisition follows it with a lag of at most 0.0056 MF samples, and the tracking loop with at most 0.0224 until iota has taken the drift up. ``model-decode`` runs a BPSK burst of 2,048 data symbols at +100 ppm and one at -100 ppm, and requires the mean timing error of their data symbols from 300 on to differ by less than 0.01 MF samples.
+
+Timing acquisition
+~~~~~~~~~~~~~~~~~~
+
+The loops start on carrier symbols, which carry no timing information, so the preamble arrives with the timing error of the start sample, anywhere within half a symbol. The zero-crossing detector has no restoring force half a symbol off, and a loop that pulls in from there can hang near that point for most of the preamble. The timing is therefore set once from a data-aided estimate over the alternating preamble, and the loop only tracks from the small error left after it.
+
+On the alternating preamble the MF output of an alternating rail is a sine wave at Rs/2 whose peaks are the symbol instants. With a timing error of e MF samples (on-time value late for e > 0), the on-time value of step k is ``(-1)^k A cos(pi e / 4)`` and the midpoint value, two MF samples earlier, ``(-1)^k A sin(pi e / 4)``, up to one sign common to all steps. Sums taken with the alternating sign give the cosine and sine of the timing phase. A constant, such as the carrier segment or the OQPSK Q rail, adds nothing to them over an even number of steps, so a window may start in the carrier.
+
+Until the timing is set:
+
+- the timing detector is not applied, so tau grows by exactly ``4 * 2^16`` per step and iota stays 0;
+- step k adds ``(-1)^k x`` to C and ``(-1)^k mx`` to S, with ``x = di`` and ``mx = mdi`` for BPSK and OQPSK, and ``x = di + dq`` and ``mx = mdi + mdq`` for QPSK (the derotated on-time and midpoint values of the step);
+- a window closes at the end of every job in which a step with ``k mod 16 = 15`` ran, and every step of that job counts to it.
+
+C and S are 24-bit signed and are 0 at the loop start. With tau growing by exactly one symbol per step, a job has 4 steps at 4,800 baud and 2 at 2,400 before the set, so a window holds exactly the steps 16 m to 16 m + 15.
+
+When a window closes, the CORDIC gives the angle ``a`` (20 bits) and the magnitude ``m`` (the final x) of (C, S). If ``m >= Tt`` the timing is set:
+
+.. code-block:: text
+
+   a'  = a[18:0] as a 19-bit signed number
+   tau = tau - (a' >>> 1)                                           mod 2^32
+
+The correction applies to the tau that the next job starts from. C and S are cleared at every close, whether or not the timing was set, and are not used after the set.
+
+The angle of (C, S) is ``pi e / 4``, so ``e = 8 a`` MF samples with a in turns, and ``a >>> 1`` in units of 2^-20 turn is e in units of 2^-16 MF sample. A shift of tau by a whole symbol (4 MF samples, half a turn of a) only changes which symbol a step takes, and the UW search finds it. The correction therefore takes a modulo half a turn and stays within +-2 MF samples. Half a symbol off gives C near 0 and S at full size, which is the best-conditioned case for the CORDIC, and both corrections of +-2 are right.
+
+Tt is half the magnitude of a window that is all preamble at the nominal amplitude, in the CORDIC's scale (``16 * amplitude * 1.6468 / 2``):
+
+==========  ============================  ==========
+Mode        Amplitude of x                Tt
+==========  ============================  ==========
+BPSK        4096                          53,960
+QPSK        5793 (di + dq)                76,314
+OQPSK       2896 (I rail only)            38,157
+==========  ============================  ==========
+
+The preamble starts between steps 0 and 64 at 4,800 baud and between steps 2 and 66 at 2,400, for every burst first seen within its first 64 carrier symbols. It is 32 symbols long, so it always holds one window of 16 preamble steps, and a window with about 8 preamble steps or more reaches Tt. The set therefore comes within the preamble, at most 31 symbols after its start. The estimate error at Eb/N0 of 6 dB is about 0.1 MF samples rms for a full window, and the first-order loop of the acquisition then pulls in from there during the rest of the preamble and the UW.
+
+A window of carrier or noise only reaches Tt only when the noise sum is half the size of a full preamble window. The timing is then set from noise, and the loop starts from a random error as it did before the set existed.
+
+Each symbol beat carries the flag ``timed``, which is 1 when the timing was set before the step that gave the beat. Frame sync searches the UW only on symbol beats with ``timed`` set (see UW search). A burst whose timing is never set is not locked and ends as NO_UW at the search limit.
+
+Per context the back keeps C, S and the set flag until the set. The timing estimate runs at the end of the job, after its last step and before its job-end beat, like the frequency and phase estimates.
 
 Symbols out
 ~~~~~~~~~~~
 
-Step k gives symbol L0 + k as ``(di, dq)`` for BPSK and QPSK. For BPSK frame sync uses only di for the soft values, the UW and the pilots, and dq enters only the Es/N0 estimate. For OQPSK step k (from 1 on) gives symbol L0 + k - 1 as ``(di(k-1), mdq(k))``. Symbols go to frame sync with their index and the tau the step started from. Each job ends with a job-end beat that carries the DDS word in use, including a correction found in that same job. The frequency update to the front is sent in the estimate job, before its job-end beat.
+Step k gives symbol L0 + k as ``(di, dq)`` for BPSK and QPSK. For BPSK frame sync uses only di for the soft values, the UW and the pilots, and dq enters only the Es/N0 estimate. For OQPSK step k (from 1 on) gives symbol L0 + k - 1 as ``(di(k-1), mdq(k))``. Symbols go to frame sync with their index, the tau the step started from and the ``timed`` flag. Each job ends with a job-end beat that carries the DDS word in use, including a correction found in that same job. The frequency update to the front is sent in the estimate job, before its job-end beat.
 
 Loop gains
 ~~~~~~~~~~
@@ -464,7 +509,7 @@ Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no z
 UW search
 ~~~~~~~~~
 
-For every symbol of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). For BPSK and QPSK the preamble tail correlation is ``P = sum over j = 0..15 of v(j) * proj(rot(best, s(j - 16)))`` over the 16 soft pairs just before the window, with ``v(j) = +1`` for odd j and -1 for even j. A beat gives a candidate when these tests hold:
+For every symbol beat with ``timed`` set and of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). For BPSK and QPSK the preamble tail correlation is ``P = sum over j = 0..15 of v(j) * proj(rot(best, s(j - 16)))`` over the 16 soft pairs just before the window, with ``v(j) = +1`` for odd j and -1 for even j. A beat gives a candidate when these tests hold:
 
 - ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK;
 - ``16 * c(best) >= 10 * M``;
@@ -494,7 +539,7 @@ The tail test still turns away a right lock now and then. In ``curves`` UW lock 
 
 The one-beat hold is for OQPSK with the timing half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. This also holds across a job boundary, for example with the partial alignment-0 candidate on the last symbol of one job and the full UW in alignment 1 on the first symbol of the next.
 
-OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols. A symbol at or above the limit that follows a held candidate is still searched. It can replace a candidate that was held below the limit, but a candidate held at or above the limit is taken on the next symbol beat whatever that beat gives. A burst is therefore locked by symbol limit + 1 at the latest.
+OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols, whether or not its ``timed`` flag is set. A beat without ``timed`` is neither searched nor compared, and it cannot take a candidate, because no candidate is held before the first beat with ``timed`` set. A symbol at or above the limit that follows a held candidate is still searched. It can replace a candidate that was held below the limit, but a candidate held at or above the limit is taken on the next symbol beat whatever that beat gives. A burst is therefore locked by symbol limit + 1 at the latest.
 
 At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW (the held beat). For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 
