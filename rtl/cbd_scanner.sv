@@ -486,6 +486,75 @@ module cbd_scanner #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) fft_enable || bins_enable |-> engine_enable)
   else $error("cbd_scanner: FFT or bin pass enable outside the engine enable");
 
+  // A closed sub-unit must hold no work and no output, because nothing clears them until its
+  // gate opens again
+  fft_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !fft_enable |->
+                   u_fft.idle && !ring_req_valid_o && !fft_ram_en && !fft_done
+                   ##1 engine_q != EngineFft)
+  else $error("cbd_scanner: FFT works or holds an output with its enable low");
+
+  bins_quiet_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !bins_enable |->
+                   u_bins.idle && !push_valid && !bins_ram_en && !u_bins.history_en &&
+                   !u_bins.record_en && !engine_done
+                   ##1 engine_q != EngineBins)
+  else $error("cbd_scanner: bin pass works or holds an output with its enable low");
+
+  // Channels between the frame control, the engine and its two halves
+  fft_done_clocked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fft_done |-> fft_enable && bins_enable)
+  else $error("cbd_scanner: FFT done with the FFT or the bin pass closed");
+
+  push_clocked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid |-> bins_enable && scan_enable)
+  else $error("cbd_scanner: push offered with the bin pass or the frame control closed");
+
+  bins_done_clocked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   engine_done |-> bins_enable && scan_enable)
+  else $error("cbd_scanner: bin pass done with the bin pass or the frame control closed");
+
+  fft_ram_in_domain_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (fft_ram_en |-> fft_enable) and (bins_ram_en |-> bins_enable)
+                   and (ram_en |-> engine_enable))
+  else $error("cbd_scanner: FFT RAM access with its user or the engine closed");
+
+  // Only the bin pass reads bins_product_q, a cycle after its own operands were on the
+  // multiplier with the bins clock open. The FFT takes the product of the same cycle.
+  logic signed [ProductW-1:0] fft_operand_product;
+  logic signed [ProductW-1:0] bins_operand_product;
+  logic                       bins_product_clocked;
+
+  assign fft_operand_product  = ProductW'(fft_mul_a) * ProductW'(fft_mul_b);
+  assign bins_operand_product = ProductW'(bins_mul_a) * ProductW'(bins_mul_b);
+  assign bins_product_clocked = bins_enable && engine_q == EngineBins;
+
+  fft_product_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fft_enable && !$isunknown(
+      {fft_mul_a, fft_mul_b}
+  ) |-> engine_q != EngineBins && u_fft.mul_p_i == fft_operand_product)
+  else $error("cbd_scanner: FFT does not see the product of its own operands");
+
+  bins_product_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_bins.product_read |-> $past(
+      bins_product_clocked
+  ) && u_bins.mul_p_i == $past(
+      bins_operand_product
+  ))
+  else $error("cbd_scanner: bin pass reads a product that is not its own of the cycle before");
+
+  // The bin pass takes its frame, L, history slot and settings from these registers alone, so
+  // frame control must not touch them while a frame is in the engine
+  frame_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) engine_q != EngineIdle |=> $stable(
+      {frame_q, settings_q, frame_learn_q, frame_slot_q}
+  ))
+  else $error("cbd_scanner: frame registers changed during a frame");
+
   // Only a run with the gates forced open can show a change in a cycle the gate would hold back
   scan_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) test_en_i && !scan_enable |=> $stable(

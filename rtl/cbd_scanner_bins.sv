@@ -513,6 +513,13 @@ module cbd_scanner_bins #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == BinsSlots |-> slot_q <= SlotW'(LastSlot))
   else $error("cbd_scanner_bins: slot past the last one");
+
+  // No work left and the product reads, for the checks of the scanner
+  logic idle;
+  logic product_read;
+
+  assign idle = state_q == BinsIdle && !divide_busy;
+  assign product_read = state_q == BinsSlots && (phase_q == 2'd2 || phase_q == 2'd3);
 `endif
 
 endmodule

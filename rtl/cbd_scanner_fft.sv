@@ -435,6 +435,11 @@ module cbd_scanner_fft #(
                    && lower_re[UpperW-1:ValueW] inside {'0, '1}
                    && lower_im[UpperW-1:ValueW] inside {'0, '1})
   else $error("cbd_scanner_fft: butterfly output leaves 16 bits");
+
+  // No work left, for the quiet check of the scanner
+  logic idle;
+
+  assign idle = state_q == FftIdle && in_flight_q == '0 && queue_count_q == '0;
 `endif
 
 endmodule
