@@ -552,8 +552,9 @@ module cbd_top #(
   else $error("cbd_top: ring fetch traffic with the front closed");
 
   scan_read_clocked_a :
-  assert property (disable iff (!rst_n) scan_req_valid || scan_rsp_valid |-> engine_domain_enable)
-  else $error("cbd_top: ring scan traffic with the scanner engine closed");
+  assert property (disable iff (!rst_n)
+      scan_req_valid || scan_rsp_valid |-> engine_domain_enable && u_scanner.fft_enable)
+  else $error("cbd_top: ring scan traffic with the scanner engine or its FFT closed");
 
   front_beat_clocked_a :
   assert property (disable iff (!rst_n) front_valid |-> front_enable && back_enable)
@@ -611,7 +612,8 @@ module cbd_top #(
 
   scan_events_clocked_a :
   assert property (disable iff (!rst_n)
-      (scan_frame_event |-> engine_domain_enable) and (scan_late_event |-> scan_domain_enable))
+      (scan_frame_event |-> engine_domain_enable && u_scanner.bins_enable) and
+      (scan_late_event |-> scan_domain_enable))
   else $error("cbd_top: scanner event with its domain closed");
 
   slip_clocked_a :
