@@ -672,13 +672,50 @@ The estimator, the CORDIC and the divider of the back only run while ``st_q`` is
 
 The finish valid of frame sync is the state ``StFinish``, so ``state_q != StIdle`` keeps frame sync open while a finish waits. It can wait, because the record unit drops ``finish_ready_o`` in the cycle after it takes a fresh finish, while ``row1_pending_q`` writes the second header row. ``flush_q`` writes a completed word to the record RAM in the cycle after the fourth soft value of that word, when frame sync may have sent nothing more.
 
-The scanner has one ``busy_q``, a flop of its frame control in the ``scan`` domain. The engine enable reads it, and it is covered by the scan enable, because ``start`` needs ``pending_q``. The ``fft`` and ``bins`` enables imply the engine enable. ``engine_q`` is ``EngineFft`` from the edge after ``start`` to the edge that ends ``FftDone``, and ``EngineBins`` from there to the edge that ends ``BinsDone``, so each sub-unit is clocked from the cycle its start arrives until it is back in its idle state. The bin pass reads ``bins_product_q`` only in its own phase, so that register takes the ``bins`` clock. The scanner's ``tick_i`` is the ring's ``frame_tick``, which has ``s_axis_tvalid_i`` in its cone. The scan enable takes ``tick_near`` in its place, which is high while the write count is 124 to 127 modulo 128. It covers the tick (count 127), and it also clocks the two cycles before the tick, in which the frame control forms the frame number of the tick from the count (``frame_low_q``, ``count_frame_q``). At the nominal rate the term holds the domain open for about 3% of the cycles.
+The scanner has one ``busy_q``, a flop of its frame control in the ``scan`` domain. The engine enable reads it, and it is covered by the scan enable, because ``start`` needs ``pending_q``. The ``fft`` and ``bins`` enables imply the engine enable (see "Scanner engine"). The scanner's ``tick_i`` is the ring's ``frame_tick``, which has ``s_axis_tvalid_i`` in its cone. The scan enable takes ``tick_near`` in its place, which is high while the write count is 124 to 127 modulo 128. It covers the tick (count 127), and it also clocks the two cycles before the tick, in which the frame control forms the frame number of the tick from the count (``frame_low_q``, ``count_frame_q``). At the nominal rate the term holds the domain open for about 3% of the cycles.
 
 A token in flight is always covered. Between two units it is a valid that opens the receiver, and a valid held against a low ready keeps the sender's active term high. Inside a unit it is an accepted token in the active term. A record write or an init pulse from frame sync opens the record unit in the cycle of the pulse, and a record in the queue or on ``m_axis`` keeps it open until the cycle in which the last word is accepted. A sender of a pulse stays open for the cycle after it, because its pulse register must return to zero on a clocked edge.
 
 The scheduler must compare the write count with every busy context's read position, so it runs in every cycle in which any context is busy. With 32 contexts at the live edge the front, back and frame sync are open for about 41% of the cycles, and with one context for about 1.3%.
 
 ``STATUS[0]`` keeps its definition in ``interface.rst``. ``cbd_idle_ctrl`` forms it from the terms of today's pipeline enable (the scheduler's busy and in-flight sets, the record unit's busy output and the allocator's init valid), which no longer drive a gate.
+
+Scanner engine
+~~~~~~~~~~~~~~
+
+The engine runs one frame at a time, first the FFT and then the bin pass. ``engine_q`` is ``EngineFft`` from the edge after ``start`` to the edge that ends ``FftDone``, and ``EngineBins`` from there to the edge that ends ``BinsDone``. Each half is therefore clocked from the cycle its start arrives until it is back in its idle state, and only then.
+
+``fft_done`` is the decode of the FFT's ``FftDone`` state (``state_q == FftDone``), not a register. ``FftDone`` lasts one cycle, the last one with ``engine_q == EngineFft``. In that cycle the ``fft`` gate passes the edge that returns the FFT to ``FftIdle``, and ``fft_done`` opens the ``bins`` gate for the edge that takes the bin pass to ``BinsMark``. The bin pass's done (``frame_event_o``) is likewise the decode of ``BinsDone``. A done held in a register would still be high in the next cycle, behind the closed gate, and would start the bin pass again at the next edge of ``bins``.
+
+The engine's frame registers are written at the edge that ends the ``start`` cycle, which the engine gate passes because ``start`` is in its enable. They hold until the end of the bin pass (``frame_held_a``).
+
+=================  =============================  ==========================================================
+Register           Value for the frame            Read by
+=================  =============================  ==========================================================
+``frame_q``        frame number f                 the FFT (first sample) and the bin pass (marker and peaks)
+``settings_q``     register snapshot of the tick  the bin pass
+``frame_learn_q``  L, from ``learn_q``            the bin pass
+``frame_slot_q``   history slot, from ``slot_q``  the bin pass
+=================  =============================  ==========================================================
+
+The bin pass takes its per-frame values from these registers alone. The learning restart is kept in frame control. A late frame or a tick with the enable clear clears ``learn_q`` in the ``scan`` domain, which is open at every tick and while a frame is pending. The restart reaches the bin pass only as L = 0 in ``frame_learn_q`` at the next ``start``. The history slot is ``slot_q``, a count of started frames that a restart does not clear. With L = 0 the bin pass counts the stored moving sum as zero, and with L below 4 it counts the oldest history entry as zero, so it clears nothing of its own at a restart. Its history and record RAMs hold the per-bin values from frame to frame and are written only by the bin pass. Frame control writes no register of the FFT or of the bin pass, so no such write can be lost behind their closed gates.
+
+One 17 x 17 bit multiplier (``mul_p``, combinational, in ``cbd_scanner``) serves both halves. ``engine_q`` selects the bin pass's operands in ``EngineBins`` and the FFT's otherwise, so the FFT owns the multiplier in every cycle in which ``fft`` is open. Every register around the multiplier is written and read by one half only, and it takes that half's clock:
+
+=================================  ======  ===========================================  =============================================================
+Register                           Clock   Written                                      Read by
+=================================  ======  ===========================================  =============================================================
+``engine_q``                       engine  at ``start``, ``fft_done`` and ``BinsDone``  the operand select
+``queue_q``                        fft     at a ring response                           the multiplier while loading
+``hann_q``                         fft     at ``start`` and at each windowed sample     the multiplier while loading
+``b_q``, ``cosine_q``, ``sine_q``  fft     in butterfly phase 2                         the multiplier in the butterfly phases
+``windowed_i_q``                   fft     in the I cycle of a sample, from ``mul_p``   the FFT RAM write in the Q cycle
+``product_q`` of the FFT           fft     in every butterfly cycle, from ``mul_p``     the twiddle sums of the FFT
+``read_xr_q``, ``read_xi_q``       bins    in phase 0 of a slot                         the multiplier (``read_xr_q`` in phase 1, else ``read_xi_q``)
+``bins_product_q``                 bins    at every edge of ``bins``, from ``mul_p``    the bin pass in phases 2 and 3 of a slot
+=================================  ======  ===========================================  =============================================================
+
+The FFT takes ``mul_p`` in the cycle of its own operands and never reads ``bins_product_q`` (``fft_product_a``). The bin pass reads ``bins_product_q`` only in phases 2 and 3 of a slot (``square_q`` and ``hand_power_q``), and there it holds the product of the bin pass's operands of the cycle before, loaded at an edge of ``bins`` in ``EngineBins`` (``bins_product_a``). The edge that ends ``FftDone`` loads a product of the FFT's operands, which the bin pass never reads.
 
 Counter and interrupt events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -792,11 +829,11 @@ Assertion                           Module              Property
 ==================================  ==================  ====================================================================================
 ``pipeline_closed_idle_a``          ``cbd_top``         with no context busy and no init, retire, finishing or release, the ``sched``,
                                                         ``front``, ``back``, ``sync`` and ``record`` enables are low
-``<channel>_clocked_a``             ``cbd_top``         every transfer, pulse and event of the channel table below falls in a cycle in
-                                                        which the sender and the receiver (domain or bank) are enabled
+``<channel>_clocked_a``             ``cbd_top``,        every transfer, pulse and event of the channel table below falls in a cycle in
+                                    ``cbd_scanner``     which the sender and the receiver (domain or bank) are enabled
 ``<unit>_quiet_a``                  each gated unit     with the active term low and no input valid or pulse, the unit gives no RAM enable,
                                                         no output valid, no pulse and no event, and its active term is low in the next
-                                                        cycle (``scan`` and ``alloc`` included)
+                                                        cycle (``scan``, ``alloc``, ``fft`` and ``bins`` included)
 ``<bank>_in_domain_a``              each gated unit     a bank enable or RAM enable implies the enable of the unit's domain
 ``<bank>_write_covered_a``          each bank           the bank's write implies its gate enable
 ``<bank>_hold_a``                   each bank           in a run with the gates open, a bank whose write is low keeps its value
@@ -805,6 +842,11 @@ Assertion                           Module              Property
 ``<unit>_ready_enabled_a``          each unit with a    a transfer into the unit falls in a cycle with ``en_q`` high
                                     registered enable
 ``reset_closed_a``                  ``cbd_top``         while ``rst_n`` is low every enable is low
+``fft_product_a``                   ``cbd_scanner``     while ``fft`` is open the FFT takes the product of its own operands of that cycle
+``bins_product_a``                  ``cbd_scanner``     where the bin pass reads ``bins_product_q``, it holds the product of the bin
+                                                        pass's operands of the cycle before, loaded with ``bins`` open in ``EngineBins``
+``frame_held_a``                    ``cbd_scanner``     the engine's frame registers hold from the edge after ``start`` to the end of
+                                                        the bin pass
 ==================================  ==================  ====================================================================================
 
 =============================  ==========================  ====================================================
@@ -813,7 +855,7 @@ Channel assertion              From, to                    Signals
 ``init_clocked_a``             allocator, scheduler        ``init_valid``, ``init_ready``
 ``job_clocked_a``              scheduler, front            ``job_valid``, ``job_ready``
 ``fetch_clocked_a``            front, ring                 ``fetch_req_valid``, ``fetch_req_ready``, ``fetch_rsp_valid``
-``scan_read_clocked_a``        scanner engine, ring        ``scan_req_valid``, ``scan_req_ready``, ``scan_rsp_valid``
+``scan_read_clocked_a``        scanner FFT, ring           ``scan_req_valid``, ``scan_req_ready``, ``scan_rsp_valid``
 ``front_beat_clocked_a``       front, back                 ``front_valid``, ``front_ready``
 ``freq_update_clocked_a``      back, front                 ``freq_update``
 ``back_beat_clocked_a``        back, frame sync            ``back_valid``, ``back_ready``
@@ -831,9 +873,14 @@ Channel assertion              From, to                    Signals
 ``scan_events_clocked_a``      scanner, registers          ``scan_frame_event``, ``scan_late_event``
 ``slip_clocked_a``             record unit, registers      ``slip``
 ``record_event_clocked_a``     record unit, registers      ``record_event``
+``fft_done_clocked_a``         FFT, bin pass               ``fft_done``
+``push_clocked_a``             bin pass, peak FIFO         ``push_valid``
+``bins_done_clocked_a``        bin pass, frame control     the bin pass's done (``frame_event_o``)
 =============================  ==========================  ====================================================
 
 The ring and the APB side of ``cbd_regs`` stay on ``clk_i`` and count as enabled in every cycle.
+
+The scanner's engine counts as enabled for a channel only where the half that drives it is enabled too. ``scan_read_clocked_a`` holds the ring reads against the ``engine`` and ``fft`` enables, and ``scan_events_clocked_a`` holds the frame event against ``engine`` and ``bins``. The last three channels of the table lie inside the scanner. They, the quiet checks of ``fft`` and ``bins`` and ``fft_ram_in_domain_a`` (an FFT RAM access by either half implies that half's enable and the engine enable) are in ``cbd_scanner``, which has ``engine_q`` and ``clk_i``, so they are sampled in every cycle and not only on the edges that a gate passes.
 
 A channel check holds each valid, not only each transfer, against both enables, because a valid held against a low ready keeps its sender's active term high. The hold checks catch a beat or a write that a closed gate would lose. They can only fail in a run that forces ``gate_test_en`` high, which ``test-top-capacity-open``, ``test-top-noise-open``, the ``test-top-banks-open-*`` runs and the last pass of ``test-regs`` do from the testbench. The bank hold checks are compiled only in the bank runs (``CBD_GATES_OPEN``), because the checks on every bank and flop RAM row took about two fifths of the CPU time of ``test-top-moderate``. The records and counters of the open runs must match the model as in the gated runs, and the records of the first two must equal those of the gated run word for word, so a result that depends on a gate shows there. A bank whose gate takes the write itself has no ``<bank>_write_covered_a``, because that check could not fail. The allocator checks instead that ``entry_write[e]`` is high in every step in which the next-state logic changes entry e (``tone_entry_write_complete_a``). ``cbd_top`` checks that the banks of the scheduler, the front and the matched filter open only while their unit's domain is open (``<unit>_banks_in_domain_a``), and the allocator does the same for its tone entries. Cover points in ``cbd_top`` mark an init token in the cycle after the last release, a release while frame sync offers another finish, a finish refused by the record queue, a DDS update and a lock pulse while their receiver is inactive, and a reset while a record is sent. The simulator reports no cover results, so no test counts them there. ``test-top-wake`` reaches the first case by construction and checks it.
 
