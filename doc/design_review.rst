@@ -528,7 +528,7 @@ The slip watch ends a locked burst as LOST when its timing moves more than 1.25 
 Review of the scanner's engine clock split
 ------------------------------------------
 
-The FFT and the bin pass of the scanner got clock gates of their own inside the engine domain, to bring down the empty-band power. This change was reviewed after its RTL had landed, from the requirements and the changed specification only, and the faults below are open in the specification.
+The FFT and the bin pass of the scanner got clock gates of their own inside the engine domain, to bring down the empty-band power. This change was reviewed after its RTL had landed, from the requirements and the changed specification only. S1 to S4 are now closed in the specification ("Scanner engine" and "Assertions" under "Idle control" in ``architecture.rst``), and each has checks in the RTL that the scanner unit tests and the top-level noise runs pass. S5 stays in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -543,26 +543,26 @@ The FFT and the bin pass of the scanner got clock gates of their own inside the 
    * - S1
      - The text names only the reader of ``bins_product_q``. A register of the shared multiplier on the ``fft`` or ``bins`` clock that the other phase also needs would freeze, and every bin or every FFT product of a frame would be wrong.
      - medium
-     - Open in the text. In the RTL the FFT takes the multiplier's combinational product and only the bin pass clocks and reads ``bins_product_q``. The text must say so, with an assertion that the FFT never reads it.
-     - scanner unit tests, ``test-top-noise``
-     - partly
+     - The text lists every register around the shared multiplier with its clock, its writes and its readers. Each is written and read by one half only and takes that half's clock. The FFT takes the combinational product of its own operands and never reads ``bins_product_q``, which the bin pass reads only in phases 2 and 3 of a slot. ``fft_product_a`` and ``bins_product_a`` in ``cbd_scanner`` check both rules.
+     - ``test-scanner-*``, ``test-scanner-model``, ``test-top-noise``, ``test-top-capacity`` and their ``-open`` runs
+     - yes
    * - S2
      - No check catches an ``fft`` or ``bins`` output left high behind a closed gate, for example a peak push that would repeat on every edge of the ``scan`` domain. The quiet and clocked-channel checks name only the ``engine`` enable.
      - medium
-     - Open. Quiet checks for ``fft`` and ``bins`` with ``engine_q`` as their active terms, and the scanner's read and event channels checked against those enables.
-     - none yet
-     - no
+     - ``fft_quiet_a`` and ``bins_quiet_a`` in ``cbd_scanner``, sampled on ``clk_i`` with ``engine_q`` as the active terms. A closed half must be idle, with no ring read in flight and no division running, must drive no ring request, RAM enable, push or done, and ``engine_q`` must not enter its phase at the next edge. ``fft_done_clocked_a``, ``push_clocked_a``, ``bins_done_clocked_a`` and ``fft_ram_in_domain_a`` check the channels inside the scanner. In ``cbd_top``, ``scan_read_clocked_a`` now takes the ``fft`` enable and ``scan_events_clocked_a`` the ``bins`` enable for the frame event.
+     - ``test-scanner-*``, ``test-scanner-model``, ``test-top-noise``, ``test-top-capacity`` and their ``-open`` runs
+     - yes
    * - S3
      - The text does not say where the learning restart and the history slot are kept, so a write by frame control to a bin-pass register at ``start`` or at a tick would be lost with the ``bins`` gate closed.
      - medium
-     - Open. The text must state that the bin pass takes per-frame values only from the engine's frame registers. Not checked against the RTL.
-     - scanner unit tests (late frames)
-     - partly
+     - The text states that the bin pass takes its frame, L, history slot and settings only from the engine's frame registers, written at ``start``. The learning restart is ``learn_q`` of frame control and reaches the bin pass as L = 0, and the history slot is ``slot_q``. The RTL matches, and frame control writes no register of the FFT or the bin pass, so no write can be lost behind their gates. ``frame_held_a`` checks that the frame registers hold from the edge after ``start`` to the end of the bin pass.
+     - ``test-scanner-late``, ``test-scanner-late-edge``, the other ``test-scanner-*``, ``test-top-noise``
+     - yes
    * - S4
      - ``fft_done`` was not defined. A registered done pulse would stay high behind the closed ``fft`` gate and run the bin pass twice.
      - low
-     - In the RTL ``fft_done`` is the decode of the ``FftDone`` state. The text must say so.
-     - scanner unit tests
+     - The text defines ``fft_done`` as the decode of the ``FftDone`` state, one cycle long and the last with ``engine_q == EngineFft``, and the bin pass's done as the decode of ``BinsDone``. The RTL matches. A done left high behind a closed gate fails the quiet check of its half and its channel check (``fft_done_clocked_a`` or ``bins_done_clocked_a``).
+     - ``test-scanner-*``, ``test-top-noise``
      - yes
    * - S5
      - The empty band stays at 23.8% of the load, and gating the bin-pass registers to one edge in four saves only about 0.7 mW of the 0.81 mW needed.
