@@ -414,46 +414,59 @@ The loops are worked to a symbol clock offset of up to +-100 ppm, which moves th
 Timing acquisition
 ~~~~~~~~~~~~~~~~~~
 
-The loops start on carrier symbols, which carry no timing information, so the preamble arrives with the timing error of the start sample, anywhere within half a symbol. The zero-crossing detector has no restoring force half a symbol off, and a loop that pulls in from there can hang near that point for most of the preamble. The timing is therefore set once from a data-aided estimate over the alternating preamble, and the loop only tracks from the small error left after it.
+The loops start on carrier symbols, which carry no timing information, so the preamble arrives with the timing error of the start sample, anywhere within half a symbol. The zero-crossing detector has no restoring force half a symbol off, and a loop that pulls in from there can hang near that point for most of the preamble. The timing is therefore set once from a data-aided estimate over the alternating preamble, and the loop only tracks from the small error left after it. The same sums give the phase of the alternating component, so the carrier phase is set again at that moment.
 
-On the alternating preamble the MF output of an alternating rail is a sine wave at Rs/2 whose peaks are the symbol instants. With a timing error of e MF samples (on-time value late for e > 0), the on-time value of step k is ``(-1)^k A cos(pi e / 4)`` and the midpoint value, two MF samples earlier, ``(-1)^k A sin(pi e / 4)``, up to one sign common to all steps. Sums taken with the alternating sign give the cosine and sine of the timing phase. A constant, such as the carrier segment or the OQPSK Q rail, adds nothing to them over an even number of steps, so a window may start in the carrier.
+On the alternating preamble the MF output is a sine wave at Rs/2 along one direction u of the complex plane, whose peaks are the symbol instants. With a timing error of e MF samples (on-time value late for e > 0), the derotated on-time value of step k is ``(-1)^k A cos(pi e / 4) u`` and the derotated midpoint value, two MF samples earlier, ``(-1)^k A sin(pi e / 4) u``, up to one sign common to all steps. u is the I axis for BPSK and OQPSK (where only the I rail alternates) and the diagonal for QPSK, turned by whatever phase error the carrier loop has at the time. A constant, such as the carrier segment or the OQPSK Q rail, adds nothing to sums taken with the alternating sign over an even number of steps, so a window may start in the carrier.
 
 Until the timing is set:
 
 - the timing detector is not applied, so tau grows by exactly ``4 * 2^16`` per step and iota stays 0;
-- step k adds ``(-1)^k x`` to C and ``(-1)^k mx`` to S, with ``x = di`` and ``mx = mdi`` for BPSK and OQPSK, and ``x = di + dq`` and ``mx = mdi + mdq`` for QPSK (the derotated on-time and midpoint values of the step);
-- a window closes at the end of every job in which a step with ``k mod 16 = 15`` ran, and every step of that job counts to it.
+- step k adds ``(-1)^k`` times di, dq, mdi and mdq to the sums CI, CQ, SI and SQ (the derotated on-time and midpoint values of the step, in every mode);
+- a window closes at the end of every job in which a step with ``k mod 16 = 15`` ran, and every step of that job counts to it;
+- at every close, nu is saved as nu0.
 
-C and S are 24-bit signed and are 0 at the loop start. With tau growing by exactly one symbol per step, a job has 4 steps at 4,800 baud and 2 at 2,400 before the set, so a window holds exactly the steps 16 m to 16 m + 15.
+The four sums are 24-bit signed and are 0 at the loop start, and nu0 is 0 at the loop start. With tau growing by exactly one symbol per step, a job has 4 steps at 4,800 baud and 2 at 2,400 before the set, so a window holds exactly the steps 16 m to 16 m + 15.
 
-When a window closes, the CORDIC gives the angle ``a`` (20 bits) and the magnitude ``m`` (the final x) of (C, S). If ``m >= Tt`` the timing is set:
+With ``C = CI + j CQ`` and ``S = SI + j SQ`` we have ``C = c u`` and ``S = s u`` with real c and s, so ``C + j S = (c + j s) u`` and ``C - j S = (c - j s) u``. The sum and difference of their angles give the timing phase and the direction of u, each modulo half a turn, without a multiplier. When a window closes, the CORDIC gives the angle and magnitude of two vectors, one after the other:
 
 .. code-block:: text
 
-   a'  = a[18:0] as a 19-bit signed number
-   tau = tau - (a' >>> 1)                                           mod 2^32
+   (alpha, m1) = CORDIC(CI - SQ, CQ + SI)
+   (beta, m2)  = CORDIC(CI + SQ, CQ - SI)
 
-The correction applies to the tau that the next job starts from. C and S are cleared at every close, whether or not the timing was set, and are not used after the set.
+If ``m1 + m2 >= Tt`` the timing is set:
 
-The angle of (C, S) is ``pi e / 4``, so ``e = 8 a`` MF samples with a in turns, and ``a >>> 1`` in units of 2^-20 turn is e in units of 2^-16 MF sample. A shift of tau by a whole symbol (4 MF samples, half a turn of a) only changes which symbol a step takes, and the UW search finds it. The correction therefore takes a modulo half a turn and stays within +-2 MF samples. Half a symbol off gives C near 0 and S at full size, which is the best-conditioned case for the CORDIC, and both corrections of +-2 are right.
+.. code-block:: text
 
-Tt is half the magnitude of a window that is all preamble at the nominal amplitude, in the CORDIC's scale (``16 * amplitude * 1.6468 / 2``):
+   da    = (alpha - beta) mod 2^20, as a 20-bit signed number
+   sa    = (alpha + beta) mod 2^20, as a 20-bit signed number
+   phi   = ((sa >>> 1) - u0) mod 2^19, as a 19-bit signed number
+   tau   = tau - (da >>> 2)                                         mod 2^32
+   theta = theta + (phi << 12)                                      mod 2^32
+   nu    = nu0
 
-==========  ============================  ==========
-Mode        Amplitude of x                Tt
-==========  ============================  ==========
-BPSK        4096                          53,960
-QPSK        5793 (di + dq)                76,314
-OQPSK       2896 (I rail only)            38,157
-==========  ============================  ==========
+u0 is 0 for BPSK and OQPSK and 2^17 (an eighth of a turn) for QPSK. The three corrections apply to the state that the next job starts from, and nu0 is the value saved at the previous close, before the window that sets the timing. The sums are cleared at every close, whether or not the timing was set, and are not used after the set.
 
-The preamble starts between steps 0 and 64 at 4,800 baud and between steps 2 and 66 at 2,400, for every burst first seen within its first 64 carrier symbols. It is 32 symbols long, so it always holds one window of 16 preamble steps, and a window with about 8 preamble steps or more reaches Tt. The set therefore comes within the preamble, at most 31 symbols after its start. The estimate error at Eb/N0 of 6 dB is about 0.1 MF samples rms for a full window, and the first-order loop of the acquisition then pulls in from there during the rest of the preamble and the UW.
+``alpha - beta`` is twice the angle of ``c + j s``, which is ``pi e / 4``, so ``da >>> 2`` in units of 2^-16 MF sample is e. A shift of tau by a whole symbol (4 MF samples) only changes which symbol a step takes, and the UW search finds it, so the correction is taken modulo a symbol and stays within +-2 MF samples. Half a symbol off gives c near 0 and s at full size, and both corrections of +-2 are right. ``(alpha + beta) / 2`` is the angle of u modulo half a turn, and phi is its distance from where u belongs, within a quarter turn. A half-turn error of the carrier is left to the four rotations of the UW search, as before.
 
-A window of carrier or noise only reaches Tt only when the noise sum is half the size of a full preamble window. The timing is then set from noise, and the loop starts from a random error as it did before the set existed.
+The carrier correction and nu0 are there for OQPSK. While the timing is half a symbol off, the OQPSK carrier detector sees the I rail at its zero crossings, its restoring force vanishes at zero phase error, and noise drives the carrier toward a quarter turn during the preamble steps before the set (T1 in the review). The phase of u undoes the turn, and nu0 undoes the charge that the integrator took in the window that sets the timing. For BPSK and QPSK phi is small and the correction only removes the phase error of the moment. The sums are complex so that a carrier phase error of any size before the set, a quarter turn included, leaves the magnitude and the timing estimate unchanged (T2).
+
+Tt is the sum of the two magnitudes for a window that is all preamble, halved, at the nominal amplitude and in the CORDIC's scale (``2 * 16 * amplitude * 1.6468 / 2``):
+
+==============  ============================  ==========
+Mode            Amplitude of u                Tt
+==============  ============================  ==========
+BPSK, QPSK      4096                          107,921
+OQPSK           2896 (I rail only)            76,314
+==============  ============================  ==========
+
+The preamble starts between steps 0 and 64 at 4,800 baud and between steps 2 and 66 at 2,400, for every burst first seen within its first 64 carrier symbols. It is 32 symbols long, so it always holds one window of 16 preamble steps, and a window with about 8 preamble steps or more reaches Tt. The set therefore comes within the preamble, at most 24 steps after its start. The step that spans the end of the carrier sees the transition, which biases a window that is only partly preamble by about one step's amplitude, up to about 0.3 MF samples with 8 preamble steps. The first-order loop of the acquisition pulls that in during the rest of the preamble and the UW. The estimate error of a full window at Eb/N0 of 6 dB is about 0.1 MF samples rms.
+
+A window of carrier or noise only reaches Tt only when the noise sum is half the size of a full preamble window, about ``exp(-4 Es/N0)`` per window. The timing is then set from noise, and the loop starts from a random error as it did before the set existed.
 
 Each symbol beat carries the flag ``timed``, which is 1 when the timing was set before the step that gave the beat. Frame sync searches the UW only on symbol beats with ``timed`` set (see UW search). A burst whose timing is never set is not locked and ends as NO_UW at the search limit.
 
-Per context the back keeps C, S and the set flag until the set. The timing estimate runs at the end of the job, after its last step and before its job-end beat, like the frequency and phase estimates.
+Per context the back keeps CI, CQ, SI, SQ, nu0 and the set flag until the set. The timing estimate runs at the end of the job, after its last step and before its job-end beat, like the frequency and phase estimates.
 
 Symbols out
 ~~~~~~~~~~~

@@ -571,6 +571,70 @@ The FFT and the bin pass of the scanner got clock gates of their own inside the 
      - ``power``
      - yes
 
+Review of the timing acquisition
+--------------------------------
+
+The timing is set once from alternating-sign sums over the preamble, before the UW can be searched, instead of being pulled in by the zero-crossing loop from up to half a symbol off (``architecture.rst``, Timing acquisition). The change was reviewed before its RTL by one reviewer with only the requirements and the changed specification, who worked the cases below with a floating-point simulation written from the text. The first text summed one projection per mode (di, or di + dq for QPSK) and set only tau. T1 and T2 changed it to complex sums that also set the carrier phase and restore nu.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - T1
+     - OQPSK with the start timing 1.93 MF samples off and the preamble at step 24, 6 dB. While tau is held, the OQPSK carrier detector sees the I rail at its zero crossings, zero phase error is unstable and a quarter turn is stable. The carrier drifts by 58 degrees before the window that sets the timing and nu takes about 23 Hz of charge, so the burst locks at rotation 1 or in alignment 1 with 39% to 54% of its bits wrong. About 4 in 800 OQPSK bursts at 6 dB, 19 in 400 with a 21 Hz residual.
+     - high
+     - At the set the carrier phase is corrected by the phase of the alternating component (modulo half a turn) and nu is restored to its value at the previous close.
+     - ``model-timing-sweep``, ``curves-short``
+     - pending
+   * - T2
+     - QPSK or OQPSK with the carrier a quarter turn off during the windows. Sums of one projection see only the cosine of the phase error, so no window reaches Tt, the timing is never set, and the burst ends as NO_UW although the four-rotation UW search would have found it.
+     - medium
+     - The four sums are complex (CI, CQ, SI, SQ in every mode), so the magnitude and the timing estimate do not depend on the carrier phase.
+     - ``test-back-*`` (quarter-turn start), ``model-timing-sweep``
+     - pending
+   * - T3
+     - The step that spans the end of the carrier sees the transition, so a window that is only partly preamble is biased by about one step's amplitude: 0.15 MF samples at e = 0 and 0.29 at e = +1.9 with 8 preamble steps, noise-free.
+     - low
+     - None in the logic, because the loop pulls it in and no burst failed from it. The text states the bias.
+     - ``model-timing-sweep``
+     - pending
+   * - T4
+     - Start timing exactly half a symbol off (e = +-2 and +-1.9), noise-free, preamble at steps 0, 8 and 12, every mode and both rates. No fault: BPSK at e = +2 gives C = 484, S = -65,536 and a correction of +2 MF samples, a whole-symbol shift, and the UW lock comes one index earlier at rotation 0 with no bit wrong. OQPSK locks in alignment 0.
+     - none
+     - None needed.
+     - ``model-timing-sweep``, ``test-top-half-symbol``
+     - pending
+   * - T5
+     - A burst detected late, so that the loop start lies inside the preamble. Up to 12 symbols in, every mode locks. From 20 symbols in, BPSK at 1.8 MF samples off ends as NO_UW, and from 28 symbols in no window sets and every mode ends as NO_UW. The frequency and phase windows already fail there without this change, and the case lies outside the detection range that the windows are laid out for.
+     - none
+     - None needed. The context windows cover bursts first seen within their first 64 carrier symbols.
+     - none
+     - no
+   * - T6
+     - A 2,400-baud burst at the band edge with the 100 Hz/s ramp. The mixer removes the offset before decimation, the drift from the frequency window to the set is about 5.5 Hz and the ramp leaves 0.034 rad in the acquisition loop. BPSK with a 21 Hz residual locked in 297 of 300 runs. The failures were the OQPSK ones of T1 and T2.
+     - none
+     - None beyond T1 and T2.
+     - ``curves`` (random offset and ramp), ``test-top-band-edge``
+     - yes
+   * - T7
+     - A correction of +-2 MF samples gives the next job 3 or 5 steps at 4,800 baud and 1 or 3 at 2,400. Every read stays within the 8 kept samples, the limit of 8 steps per job holds, and the timestamp and the slip-watch reference are taken after the set.
+     - none
+     - None needed.
+     - ``test-back-*``
+     - pending
+   * - T8
+     - The preamble tail test reads beats from before the set when the set comes late in the preamble, which lowers ``8 P / c`` to about 2. BPSK at 1.6 MF samples off gave no NO_UW in 600 runs at 6 dB and one in 600 at 5 dB.
+     - low
+     - None in the text. Whether the tail test stays is decided by the curves on the new acquisition.
+     - ``curves``, ``curves-short``
+     - pending
+
 Risk
 ----
 
