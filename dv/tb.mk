@@ -14,6 +14,7 @@ TB_SIM_ARGS = -f $(RTL_LIST) $(TB_INCLUDES) $(TB_SOURCES) $(TB_C) --top $(TB_TOP
 TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burst noise \
 	backpressure oqpsk-timing drop nominal capacity capacity-close adjacent-bins ring-wrap band-edge \
 	stop-early stall-ring reset-idle wake reset-traffic x-start slip
+TB_TESTS += half-symbol
 
 TB_KNOWN_ISSUES :=
 
@@ -29,6 +30,22 @@ endef
 $(foreach test,$(TB_TESTS) $(TB_KNOWN_ISSUES),$(eval $(call tb_test_rule,$(test))))
 
 TESTS += $(addprefix test-top-,$(TB_TESTS))
+
+# The half-symbol test on twenty more seed names, a longer run outside make test
+TB_HALF_SYMBOL_SEEDS := $(shell seq 1 20)
+
+define tb_half_symbol_rule
+.PHONY: test-top-half-symbol-seed-$(1)
+test-top-half-symbol-seed-$(1): tb-dut
+	@mkdir -p $$(TB_OUT)
+	$$(SIM_RUN) $$(TB_SIM_ARGS) +TEST=half_symbol +SEED_NAME=top_half_symbol_$(1) \
+		2>&1 | tee $$(TB_OUT)/half-symbol-seed-$(1).log
+endef
+
+$(foreach seed,$(TB_HALF_SYMBOL_SEEDS),$(eval $(call tb_half_symbol_rule,$(seed))))
+
+.PHONY: test-top-half-symbol-seeds
+test-top-half-symbol-seeds: $(addprefix test-top-half-symbol-seed-,$(TB_HALF_SYMBOL_SEEDS))
 
 # The same tests with every clock gate forced open. Each must match the model and send exactly the
 # records of its gated run, which it reads from that run's log.

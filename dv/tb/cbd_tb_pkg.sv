@@ -152,6 +152,8 @@ package cbd_tb_pkg;
   localparam int TokenFrame = 0;
   localparam int TokenCtx = 1;
   localparam int TokenStart = 2;
+  localparam int TokenFreq = 3;
+  localparam int TokenMode = 4;
   localparam int TokenRate = 5;
 
   // TIMING
