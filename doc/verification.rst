@@ -200,6 +200,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-slip``
      - four clean bursts of 64 data symbols (OQPSK and QPSK at both rates), then four OQPSK bursts of ``curves-short`` with 256 data symbols, each rebuilt on its own channel seed from its name, after a reset: one whose timing stays just below the slip bound and three that slide past it, the same bursts as in ``model-decode``
      - records word for word, the model's record OK with the whole payload for the first five and LOST from the slip watch with fewer data symbols than the payload for the last three, payload of the clean bursts equal to the transmitted bits
+   * - ``test-top-half-symbol``
+     - two bursts each of BPSK and OQPSK at both rates, at Eb/N0 of 12 dB with a random carrier phase, frequencies from -27 kHz to +27 kHz and a ramp of 100 Hz/s, timed so that the loop grid (MF samples 4 L0 + 4 k) lies half a symbol from the symbol instants. Half a symbol late and half a symbol early are the same point, so the two bursts of a pair differ in frequency, phase and ramp only. Every start sample is a multiple of 128 with the default ``GUARD``, so the timing fraction does not depend on the frame of first sighting. Payloads of 300 data symbols (one pilot block) for BPSK at 4,800 baud and OQPSK at 2,400, and 64 for the other two. The run takes about 27 s of CPU, build included, over 1.5 million cycles. ``test-top-half-symbol-seeds`` (longer run, about 9 CPU minutes) repeats it on twenty more seed names.
+     - records word for word, exactly one OK record per burst with every payload bit equal to the transmitted bits, no OK record of another carrier, and the offset recomputed from the model's start sample within 1/32 symbol of half a symbol
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)

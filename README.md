@@ -95,6 +95,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - The slip watch ends a right burst as LOST when its timing still pulls in after lock: one right record of `curves-short` (OQPSK at 2,400 baud and 5 dB) and three right OQPSK records of the BER runs of `curves`, measured on the model before a watch-ended record kept its data. The bound of 1.25 MF samples rests on the measured wander of right bursts, not on a figure from the loop design.
 - The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`) check records against the model but neither their status nor their payload. Their 32 carriers overlap, so their locked records hold wrong payloads, and the slip watch ends six of the twelve locked records of `test-top-capacity` as LOST.
 - OQPSK misses the BER target at both rates. About one burst in a hundred ends as LOST at its first or second pilot block between 8 and 9.5 dB, so the BER stays near 5e-3 (`curves`). Most of them lock with the timing about half a symbol off, and the rest slide half a symbol or slip a quarter turn after lock. The loop and pilot changes of an earlier build were the two attempts on this figure.
+- With the loop start exactly half a symbol from the symbol instants at Eb/N0 of 12 dB, one of twenty seed names of `test-top-half-symbol-seeds` fails: an OQPSK burst at 4,800 baud with 64 data symbols ends as OK with 25 of its 128 bits wrong, on both rails from data symbol 5 on and with soft values near zero, and its timestamp 1.4 samples late. Block and model agree. The model does not yet set the timing from the preamble (Timing acquisition in `doc/architecture.rst`). `test-top-half-symbol` passes on its own seed name, so `make test` does not show the failure.
 - The preamble tail test turns away a right BPSK lock whose timing is still pulling in. Two BPSK bursts at 2,400 baud ended as NO_UW in `curves`, which moved that rate's loss at 1e-3 from 0.14 dB to 0.58 dB. OQPSK has no tail test, because its preamble alternates on one rail only and the test turned away more right locks than wrong ones.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
 - With 32 bursts at 4,800 baud whose starts spread over six frames, 192 of 201 model runs give one record per burst (`model-capacity-spread`). In the other runs a carrier is seen in 9 frames, one short of C, and then hidden by its neighbours' preamble lines, so it gets neither a record nor a drop. All 32 are allocated when they start within three frames (`test-top-capacity-close`, `model-capacity-close`).
