@@ -891,7 +891,7 @@ module cbd_allocator #(
   else $error("cbd_allocator: release without an offered last word");
 
   alloc_quiet_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge free_clk_i) disable iff (!rst_ni)
                    !active && !peak_valid_i && !release_valid_i |->
                    !token_valid_o && events_o == '0 ##1 !active)
   else $error("cbd_allocator: work while the active term and every input valid are low");

@@ -661,7 +661,7 @@ module cbd_back #(
   else $error("cbd_back: token beat inside a job's data");
 
   back_quiet_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge free_clk_i) disable iff (!rst_ni)
                    !active_o && !beat_valid_i && !lock_i |->
                    !ram_en && !beat_valid_o && !freq_update_o ##1 !active_o)
   else $error("cbd_back: work while the active term and every input valid are low");

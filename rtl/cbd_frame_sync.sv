@@ -820,7 +820,7 @@ module cbd_frame_sync #(
   else $error("cbd_frame_sync: Es/N0 estimate outside its wait state");
 
   sync_quiet_a :
-  assert property (!active_o && !beat_valid_i |->
+  assert property (@(posedge free_clk_i) !active_o && !beat_valid_i |->
                    !ram_en && !lock_o && !retire_o && !finishing_o && !init_o && !rec_write_o &&
                    !finish_valid_o ##1 !active_o)
   else $error("cbd_frame_sync: work while the active term and the beat valid are low");

@@ -368,7 +368,8 @@ module cbd_front #(
   else $error("cbd_front: token of unknown kind %0d", token_i.kind);
 
   front_quiet_a :
-  assert property (!active_o && !token_valid_i && !freq_update_i && !ring_rsp_valid_i |->
+  assert property (@(posedge free_clk_i)
+                   !active_o && !token_valid_i && !freq_update_i && !ring_rsp_valid_i |->
                    !ring_req_valid_o && !beat_valid_o && !sample_read && !beat_push ##1 !active_o)
   else $error("cbd_front: work while the active term and every input valid are low");
 `endif

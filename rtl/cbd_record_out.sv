@@ -715,7 +715,7 @@ module cbd_record_out #(
   else $error("cbd_record_out: %0d records owed, %0d held", expect_count_q, order_count_q);
 
   record_quiet_a :
-  assert property (!active_o && !write_i && !finish_valid_i && !init_i |->
+  assert property (@(posedge free_clk_i) !active_o && !write_i && !finish_valid_i && !init_i |->
                    !header_wen && !header_ren && !lane_read && !m_axis_tvalid_o && !release_o &&
                    !record_o ##1 !active_o)
   else $error("cbd_record_out: work while the active term and every input valid are low");

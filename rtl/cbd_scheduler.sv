@@ -577,7 +577,8 @@ module cbd_scheduler #(
   else $error("cbd_scheduler: release of idle context %0d", release_ctx_i);
 
   sched_quiet_a :
-  assert property (busy_q == '0 && !init_valid_i && !retire_i && !finishing_i && !release_i |->
+  assert property (@(posedge free_clk_i)
+                   busy_q == '0 && !init_valid_i && !retire_i && !finishing_i && !release_i |->
                    !token_valid_o && !pending_valid_q ##1 busy_q == '0)
   else $error("cbd_scheduler: work with no context busy and no init, retire or finishing pulse");
   // Register banks. Each gate takes its write as enable, so the checks are on the hold, in the
