@@ -824,6 +824,8 @@ Assertions
 
 These checks are part of the gating and run in every simulation that has assertions. The bank checks belong to the register banks and are not built yet.
 
+Every check below is sampled on ``clk_i``, which the units on a domain clock take as ``free_clk_i``. This matters most for the quiet checks. Their antecedent holds in every cycle in which the unit's gate is closed, so on the unit's own clock they would see no edge in exactly the cycles they must check, and could fail only in the runs with the gates forced open. On ``clk_i`` a valid, pulse or RAM enable left high behind a closed gate fails the unit's quiet check in the first closed cycle of a gated run.
+
 ==================================  ==================  ====================================================================================
 Assertion                           Module              Property
 ==================================  ==================  ====================================================================================
