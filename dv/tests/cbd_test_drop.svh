@@ -1,8 +1,6 @@
 // Thirty-three carriers: the last to be confirmed finds no free context
-task automatic test_drop(string seed_name);
+task automatic drop_start(string seed_name, output real late_frequency, output int late);
   real frequency[33];
-  logic [31:0] value;
-  int late;
 
   set_spacing(416);
   begin_test(seed_name, 60.0, 26_000 * 416 * 2 + 12_000_000);
@@ -34,20 +32,25 @@ task automatic test_drop(string seed_name);
     );
     if (k == 32) late = b;
   end
+  late_frequency = frequency[(32*17)%33];
+endtask
+
+// Records, detections and the drop once every burst has ended
+task automatic drop_finish(real late_frequency, int late);
+  logic [31:0] value;
+
   wait_samples(latest_burst_end() + 3000);
   quiesce(8_000_000);
 
   reg_read(RegCntDrop, value);
   if (value != 1) tb_error($sformatf("CNT_DROP is %0d, expected 1", value));
   if (dut_records.size() != 32) tb_error($sformatf("%0d records, expected 32", dut_records.size()));
-  if (record_near(frequency[(32*17)%33], 500.0) != null)
-    tb_error($sformatf("the late carrier at %.0f Hz has a record", frequency[(32*17)%33]));
+  if (record_near(late_frequency, 500.0) != null)
+    tb_error($sformatf("the late carrier at %.0f Hz has a record", late_frequency));
 
   // The late carrier outlasts the first release, so a context was free while it was still seen
   reg_read(RegCntDetect, value);
   if (value != 33) tb_error($sformatf("CNT_DETECT is %0d, expected 33", value));
-  reg_read(RegIrqStatus, value);
-  if (!value[IrqDrop]) tb_error($sformatf("IRQ_STATUS %08h without the drop bit", value));
   if (dut_records.size() > 0 &&
       cbd_chan_burst_end(chan, late) - chan_offset <= dut_records[0].stamp + 4 * FrameStep)
     tb_error($sformatf(
@@ -65,4 +68,15 @@ task automatic test_drop(string seed_name);
                 chan, late
             ) - chan_offset
             ));
+endtask
+
+task automatic test_drop(string seed_name);
+  real late_frequency;
+  int late;
+  logic [31:0] value;
+
+  drop_start(seed_name, late_frequency, late);
+  drop_finish(late_frequency, late);
+  reg_read(RegIrqStatus, value);
+  if (!value[IrqDrop]) tb_error($sformatf("IRQ_STATUS %08h without the drop bit", value));
 endtask
