@@ -14,6 +14,7 @@ TB_SIM_ARGS = -f $(RTL_LIST) $(TB_INCLUDES) $(TB_SOURCES) $(TB_C) --top $(TB_TOP
 TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burst noise \
 	backpressure oqpsk-timing drop nominal capacity capacity-close adjacent-bins ring-wrap band-edge \
 	stop-early stall-ring reset-idle wake reset-traffic x-start slip
+TB_TESTS += late-frames tone-full interrupts slip-record reset-tone-full
 
 TB_KNOWN_ISSUES :=
 
@@ -159,6 +160,7 @@ COVERAGE_PROCESS_FILES = awk '/^[A-Za-z_].*\) \{$$/ { if ($$1 == "VlCoroutine") 
 # testbench's own variables as well as for the block's. The longest runs are listed first, so that
 # make -j starts them first.
 COVERAGE_LONG_TESTS := capacity capacity-close stall-ring nominal drop slip
+COVERAGE_LONG_TESTS += interrupts
 COVERAGE_TESTS := $(COVERAGE_LONG_TESTS) $(filter-out $(COVERAGE_LONG_TESTS),$(TB_TESTS))
 
 # The C library is built inside this recipe rather than as a prerequisite, so that make -j starts

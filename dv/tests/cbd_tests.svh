@@ -92,6 +92,10 @@ endtask
 `include "cbd_test_reset_traffic.svh"
 `include "cbd_test_x_start.svh"
 `include "cbd_test_slip.svh"
+`include "cbd_test_late_frames.svh"
+`include "cbd_test_tone_full.svh"
+`include "cbd_test_interrupts.svh"
+`include "cbd_test_slip_record.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -127,6 +131,11 @@ task automatic run_test(string name);
     "reset_traffic": fork test_reset_traffic(seed_name); join
     "x_start": fork test_x_start(seed_name); join
     "slip": fork test_slip(seed_name); join
+    "late_frames": fork test_late_frames(seed_name); join
+    "tone_full": fork test_tone_full(seed_name); join
+    "interrupts": fork test_interrupts(seed_name); join
+    "slip_record": fork test_slip_record(seed_name); join
+    "reset_tone_full": fork test_reset_tone_full(seed_name); join
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
