@@ -159,4 +159,19 @@ module cbd_tb_cover (
   irq_record_c : cover property (disable iff (!block_rst_n) tb_cbd_top.irq && irq_status[2]);
   irq_scan_late_c : cover property (disable iff (!block_rst_n) tb_cbd_top.irq && irq_status[3]);
 
+  // A W1C of the record bit in the cycle of the record event, taken at the ports and inside
+  logic irq_record_clear;
+  logic record_last_accept;
+
+  assign irq_record_clear = apb_access && tb_cbd_top.pwrite && tb_cbd_top.paddr[11:2] == 10'h004 &&
+      tb_cbd_top.pstrb == 4'hF && tb_cbd_top.pwdata[2];
+  assign record_last_accept = tb_cbd_top.m_axis_tvalid && tb_cbd_top.m_axis_tready &&
+      tb_cbd_top.m_axis_tlast;
+
+  irq_clear_at_record_c :
+  cover property (disable iff (!block_rst_n) irq_record_clear && record_last_accept);
+
+  irq_clear_at_record_event_c :
+  cover property (disable iff (!block_rst_n) irq_record_clear && record_event);
+
 endmodule
