@@ -2,7 +2,9 @@
 
 SEED ?= 1
 SIM ?= poppy sim
-SIM_FLAGS ?= --timescale 1ns/1ps --seed $(SEED)
+# A run ends at its 200th error, as the coverage runs do, so that an assertion that fails in every
+# cycle cannot fill the log
+SIM_FLAGS ?= --timescale 1ns/1ps --seed $(SEED) --stop-after-errors 200
 SIM_RUN = $(SIM) $(SIM_FLAGS)
 
 # Start the named modules from random two-state values drawn from SEED
