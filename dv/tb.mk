@@ -17,6 +17,7 @@ TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burs
 TB_TESTS += late-frames tone-full interrupts slip-record reset-tone-full
 
 TB_KNOWN_ISSUES :=
+TB_KNOWN_ISSUES += tone-full-alloc
 
 # A test is named by its target; its seed name is the target with underscores
 define tb_test_rule

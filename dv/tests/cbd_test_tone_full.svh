@@ -1,4 +1,4 @@
-// More steady tones than the tone table holds, with allocation disabled, then a burst
+// More steady tones than the tone table holds, with allocation disabled and enabled
 
 localparam int ToneTableEntries = 48;
 localparam real ToneAmplitude = 30.0;
@@ -52,6 +52,7 @@ endtask
 task automatic burst_after_tones(real frequency);
   logic [31:0] full;
   logic [31:0] full_after;
+  int unsigned ok_records = count_status(RecordOk);
   set_ctrl(1'b1, 1'b1);
   reg_read(RegCntToneFull, full);
   void'(add_burst(
@@ -74,9 +75,9 @@ task automatic burst_after_tones(real frequency);
   reg_read(RegCntToneFull, full_after);
   if (full_after != full)
     tb_error($sformatf("CNT_TONE_FULL moved from %0d to %0d with one burst", full, full_after));
-  if (count_status(RecordOk) != 1 || record_near(frequency) == null)
-    tb_error($sformatf("%0d OK records, expected one at %.0f Hz", count_status(RecordOk),
-                       frequency));
+  if (count_status(RecordOk) != ok_records + 1 || record_near(frequency) == null)
+    tb_error($sformatf("%0d new OK records, expected one at %.0f Hz",
+                       count_status(RecordOk) - ok_records, frequency));
 endtask
 
 task automatic test_tone_full(string seed_name);
@@ -94,6 +95,46 @@ task automatic test_tone_full(string seed_name);
   wait_samples(ToneStop + 8 * FrameStep);
   check_tone_counts("52 tones", Tones);
   burst_after_tones(frequency[Tones-1]);
+endtask
+
+// The same tones with allocation on: every entry is confirmed, 32 take the contexts, the other
+// 16 are dropped, and the contexts end as NO_UW. The spacing is the one at which 32 contexts keep
+// up.
+task automatic test_tone_full_alloc(string seed_name);
+  localparam int Tones = 52;
+  localparam longint ToneStart = 22 * FrameStep;
+  localparam longint ToneStop = ToneStart + 16 * FrameStep;
+  real frequency[$];
+  logic [31:0] counts[Counters+4];
+  int unsigned detections;
+  int unsigned drops;
+
+  set_spacing(416);
+  begin_test(seed_name, 30.0, 12_000_000);
+  truth_check_on = 1'b1;
+  tone_settings();
+  set_ctrl(1'b1, 1'b1);
+  add_tones(Tones, ToneStart, ToneStop, frequency);
+  wait_samples(ToneStop + 4800);
+  quiesce();
+
+  read_timed(counts);
+  detections = counts[1];
+  drops = counts[4];
+  tb_info($sformatf("52 tones with allocation on: %0d detections, %0d drops, %0d tone-full events",
+                    detections, drops, counts[12]));
+  if (detections - drops != 32 || drops == 0 || counts[12] == 0)
+    tb_error($sformatf("52 tones with allocation on gave %0d detections, %0d drops and %0d tone-full events",
+                       detections, drops, counts[12]));
+  if (dut_records.size() != 32 || count_status(RecordNoUw) != 32)
+    tb_error($sformatf("52 tones gave %0d records, %0d of them NO_UW, expected 32 NO_UW",
+                       dut_records.size(), count_status(RecordNoUw)));
+  if (!counts[Counters+2][IrqDrop] || !irq)
+    tb_error($sformatf("IRQ_STATUS %08h and irq_o %b after the drops", counts[Counters+2], irq));
+
+  // The block takes a burst again once the tone entries have aged out
+  wait_samples(sample_count + 6 * FrameStep);
+  burst_after_tones(random_real(-9000.0, 9000.0));
 endtask
 
 // Reset while the table is full, with a sample, a register write and a ready record sink in the

@@ -133,6 +133,7 @@ task automatic run_test(string name);
     "slip": fork test_slip(seed_name); join
     "late_frames": fork test_late_frames(seed_name); join
     "tone_full": fork test_tone_full(seed_name); join
+    "tone_full_alloc": fork test_tone_full_alloc(seed_name); join
     "interrupts": fork test_interrupts(seed_name); join
     "slip_record": fork test_slip_record(seed_name); join
     "reset_tone_full": fork test_reset_tone_full(seed_name); join
