@@ -200,6 +200,24 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-slip``
      - four clean bursts of 64 data symbols (OQPSK and QPSK at both rates), then four OQPSK bursts of ``curves-short`` with 256 data symbols, each rebuilt on its own channel seed from its name, after a reset: one whose timing stays just below the slip bound and three that slide past it, the same bursts as in ``model-decode``
      - records word for word, the model's record OK with the whole payload for the first five and LOST from the slip watch with fewer data symbols than the payload for the last three, payload of the clean bursts equal to the transmitted bits
+   * - ``test-top-late-frames``
+     - one sample per cycle for 20 frame steps after the floor is learnt, then the nominal rate, then the scanner stopped and started on both sides and a BPSK burst at 4,800 baud
+     - ``CNT_SCAN_LATE`` between the ticks of the stretch less two and the ticks of the stretch, because the ring write takes every cycle and no tick can count twice, the late-frame interrupt alone in ``IRQ_STATUS``, the learning bit set after the stretch and clear 15 or 16 frames after its last tick, the burst's record word for word and equal to the transmitted bits
+   * - ``test-top-tone-full``
+     - 52 steady tones four bins apart across one enabled segment with allocation disabled, then a BPSK burst at 4,800 baud on the frequency of a former tone once its entry has aged out
+     - at least 48 ignored tones and a tone-full count above zero, both equal to the model, no detection and no interrupt bit, no tone-full event during the burst, its record word for word
+   * - ``test-top-tone-full-alloc`` (known issue)
+     - the 52 tones with allocation enabled at 416 cycles per sample, then a BPSK burst at 4,800 baud once the entries have aged out
+     - 32 detections more than drops and at least one drop, tone-full events, 32 NO_UW records word for word, the drop bit and ``irq_o``, the later record word for word, and the block's own assertions, which fail from the cycle after the last release
+   * - ``test-top-reset-tone-full``
+     - the tones of ``test-top-tone-full`` and a reset while the table is full, with a sample, an ``IRQ_MASK`` write set up and ``m_axis_tready_i`` high in the first cycle after it, then 44 tones and a burst on a former tone
+     - counters zero after the reset, no tone-full event with the 44 tones, which a table left full would refuse, the record word for word
+   * - ``test-top-interrupts``
+     - the bursts of ``test-top-drop`` with the drop bit unmasked, then ``IRQ_MASK`` and W1C writes, then three records whose last word the sink accepts one edge after, on the edge of and one edge before the access edge of a W1C of the record bit
+     - ``irq_o`` raised by the drop with ``CNT_DROP`` at one, ``irq_o`` equal to ``IRQ_STATUS & IRQ_MASK`` after every write, a W1C of 0 or of other bits keeping the drop bit, the record bit set after a clear on the same edge as the event and cleared by a clear on the edge after it, then the checks of ``test-top-drop``
+   * - ``test-top-slip-record``
+     - four bursts of 300 data symbols whose carrier steps by 180 degrees at data symbol 100 (BPSK, 4,800 baud), 90 degrees at data symbol 120 (QPSK, 4,800 baud), 180 degrees at data symbol 60 (OQPSK, 4,800 baud) and 180 degrees after pilot symbol 3 (BPSK, 2,400 baud), and one clean BPSK burst
+     - LOST with 256 data symbols and the slip field at 1 for each stepped burst, the data before the step equal to the transmitted bits, the clean burst OK with the slip field at 0, ``CNT_SLIP`` equal to the four records with the field set, records word for word
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)
@@ -215,6 +233,41 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``coverage``
      - every top-level test of the default build except ``test-top-random-start``, in a Verilator build with line and branch coverage and the cover points below
      - 90% of RTL lines and of RTL branches, every cover point reported as hit or not hit
+
+We timed the tests of late frames, the tone table, the interrupts and the slip field one at a time with their make targets, on the shared machine at a load average of 30 to 40 on 8 cores. Wall times include the simulator's compile of the testbench and vary by a factor of two between runs there, so the simulator's CPU time is given as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Target
+     - Cycles
+     - Wall time
+     - CPU time
+   * - ``test-top-late-frames``
+     - 9,383,261
+     - 51 s to 114 s
+     - 56 s
+   * - ``test-top-tone-full``
+     - 792,075
+     - 16 s to 22 s
+     - 16 s to 18 s
+   * - ``test-top-tone-full-alloc``
+     - ends at the 200th error of the block's assertions
+     - 58 s
+     - 43 s
+   * - ``test-top-reset-tone-full``
+     - 1,046,232
+     - 19 s to 26 s
+     - 19 s
+   * - ``test-top-interrupts``
+     - 9,862,033
+     - 98 s to 276 s
+     - 97 s
+   * - ``test-top-slip-record``
+     - 1,527,459
+     - 27 s to 47 s
+     - 24 s
 
 Formal proofs
 -------------
@@ -484,6 +537,8 @@ The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.
      - the record sink stalled with every context owned (``test-top-stall-ring``)
    * - ``irq_drop_c``, ``irq_overrun_c``, ``irq_record_c``, ``irq_scan_late_c``
      - the interrupt raised by each of its causes
+   * - ``irq_clear_at_record_c``, ``irq_clear_at_record_event_c``
+     - a W1C of the record bit in the cycle its last word is accepted at the ports, and in the cycle of the block's record event (``test-top-interrupts``)
 
 Invariants
 ----------
