@@ -93,7 +93,9 @@ task automatic test_late_frames(string seed_name);
 
   // SCANNER RESTARTED WITH THE MODEL
   // The model does not skip late frames, so the scanner is stopped and started again on both.
-  // Tone entries of the stretch expire in the first frames of learning, before the clear.
+  // Tone entries of the stretch expire in the first frames of learning, before the clear. The
+  // rest runs at the scanner rate to keep the test short.
+  set_spacing(ScannerSpacing);
   set_ctrl(1'b0, 1'b1);
   wait_samples(sample_count + 2 * FrameStep);
   set_ctrl(1'b1, 1'b1);
