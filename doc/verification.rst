@@ -201,7 +201,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - four clean bursts of 64 data symbols (OQPSK and QPSK at both rates), then four OQPSK bursts of ``curves-short`` with 256 data symbols, each rebuilt on its own channel seed from its name, after a reset: one whose timing stays just below the slip bound and three that slide past it, the same bursts as in ``model-decode``
      - records word for word, the model's record OK with the whole payload for the first five and LOST from the slip watch with fewer data symbols than the payload for the last three, payload of the clean bursts equal to the transmitted bits
    * - ``test-top-late-frames``
-     - one sample per cycle for 20 frame steps after the floor is learnt, then the nominal rate, then the scanner stopped and started on both sides and a BPSK burst at 4,800 baud
+     - one sample per cycle for 20 frame steps after the floor is learnt, then the nominal rate, then the scanner stopped and started on both sides and a BPSK burst at 4,800 baud at 64 cycles per sample
      - ``CNT_SCAN_LATE`` between the ticks of the stretch less two and the ticks of the stretch, because the ring write takes every cycle and no tick can count twice, the late-frame interrupt alone in ``IRQ_STATUS``, the learning bit set after the stretch and clear 15 or 16 frames after its last tick, the burst's record word for word and equal to the transmitted bits
    * - ``test-top-tone-full``
      - 52 steady tones four bins apart across one enabled segment with allocation disabled, then a BPSK burst at 4,800 baud on the frequency of a former tone once its entry has aged out
@@ -245,9 +245,9 @@ We timed the tests of late frames, the tone table, the interrupts and the slip f
      - Wall time
      - CPU time
    * - ``test-top-late-frames``
-     - 9,383,261
-     - 51 s to 114 s
-     - 56 s
+     - 2,427,656
+     - 13 s
+     - 20 s
    * - ``test-top-tone-full``
      - 792,075
      - 16 s to 22 s
@@ -539,6 +539,8 @@ The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.
      - the interrupt raised by each of its causes
    * - ``irq_clear_at_record_c``, ``irq_clear_at_record_event_c``
      - a W1C of the record bit in the cycle its last word is accepted at the ports, and in the cycle of the block's record event (``test-top-interrupts``)
+
+The figures and the list of points not hit above come from a run of the whole target before the tests of late frames, the tone table, the interrupts and the slip field were added, and the whole target has not been run since. Each of those tests passed in the coverage build on its own (``make build/coverage/<test>.dat``), and together they hit these points: ``scanner_late_frame_c`` and ``irq_scan_late_c`` (``test-top-late-frames``), ``alloc_tone_full_c`` and ``alloc_ignored_c`` (``test-top-tone-full``, ``test-top-reset-tone-full``), ``record_slip_c`` (``test-top-slip-record``), and ``irq_drop_c``, ``irq_record_c``, ``irq_clear_at_record_c`` and ``irq_clear_at_record_event_c`` (``test-top-interrupts``). ``test-top-tone-full-alloc`` is a known issue and is not in the coverage runs. In the coverage build ``test-top-interrupts`` took 473 CPU seconds, as long as ``test-top-drop``, so it starts with the long runs.
 
 Invariants
 ----------

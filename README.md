@@ -121,7 +121,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - A pilot check waits for the next symbol beat, so a burst whose pilot block ends in the last job before the input stops stays busy until more samples arrive.
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
-- Coverage misses 15 of the 40 cover points of the test plan, among them an abort in the scheduler and the front, an OVERRUN record, a record with the slip field set, a full tone table and the drop, overrun and late-frame interrupts, so no top-level test reaches those events (`coverage`). The branches of `cbd_divider`, `cbd_regs`, `cbd_scheduler` and `cbd_ram_row` are below 90% each (the hold arms of gated register banks, which only the runs with the gates forced open take, are not in the coverage set). Verilator gives no counter to 91 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. The coverage target takes about 20 minutes on 8 cores and 106 CPU minutes in all, so CI on two cores has not been timed.
+- Coverage misses 15 of the 40 cover points of the test plan in its last whole run, among them an abort in the scheduler and the front, an OVERRUN record, a record with the slip field set, a full tone table and the drop, overrun and late-frame interrupts (`coverage`). The tests of late frames, the tone table, the interrupts and the slip field came after that run. Each passed in the coverage build on its own and they hit the points of the slip field, the full tone table, an ignored tone, a late frame and the drop and late-frame interrupts, but the whole target has not been run with them. The branches of `cbd_divider`, `cbd_regs`, `cbd_scheduler` and `cbd_ram_row` are below 90% each (the hold arms of gated register banks, which only the runs with the gates forced open take, are not in the coverage set). Verilator gives no counter to 91 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. The coverage target takes about 20 minutes on 8 cores and 106 CPU minutes in all, so CI on two cores has not been timed.
 - The top-level tests on the PDK's SRAM macro and clock-gate cell models (`test-top-macros-modes-4800`, `-modes-2400` and `-capacity`) run as `make test-macros`, outside `make test` and CI. They read a copy of the PDK cell models without specify blocks, because the cell's zero-delay module paths made them slow even with the simulator's option that drops specify blocks. All three passed, with the same record digests as the RTL runs, in 12, 20 and 105 minutes on a loaded machine, but on the RTL before the scanner's engine clock was split. The gate-level runs (`gatesim`) still read the PDK models as shipped.
 
 The tools are described in `tools/README.rst`.
