@@ -15,8 +15,10 @@ TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burs
 	backpressure oqpsk-timing drop nominal capacity capacity-close adjacent-bins ring-wrap band-edge \
 	stop-early stall-ring reset-idle wake reset-traffic x-start slip
 TB_TESTS += half-symbol
+TB_TESTS += late-frames tone-full interrupts slip-record reset-tone-full
 
 TB_KNOWN_ISSUES :=
+TB_KNOWN_ISSUES += tone-full-alloc
 
 # A test is named by its target; its seed name is the target with underscores
 define tb_test_rule
@@ -176,6 +178,7 @@ COVERAGE_PROCESS_FILES = awk '/^[A-Za-z_].*\) \{$$/ { if ($$1 == "VlCoroutine") 
 # testbench's own variables as well as for the block's. The longest runs are listed first, so that
 # make -j starts them first.
 COVERAGE_LONG_TESTS := capacity capacity-close stall-ring nominal drop slip
+COVERAGE_LONG_TESTS += interrupts
 COVERAGE_TESTS := $(COVERAGE_LONG_TESTS) $(filter-out $(COVERAGE_LONG_TESTS),$(TB_TESTS))
 
 # The C library is built inside this recipe rather than as a prerequisite, so that make -j starts

@@ -93,6 +93,10 @@ endtask
 `include "cbd_test_x_start.svh"
 `include "cbd_test_slip.svh"
 `include "cbd_test_half_symbol.svh"
+`include "cbd_test_late_frames.svh"
+`include "cbd_test_tone_full.svh"
+`include "cbd_test_interrupts.svh"
+`include "cbd_test_slip_record.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -129,6 +133,12 @@ task automatic run_test(string name);
     "x_start": fork test_x_start(seed_name); join
     "slip": fork test_slip(seed_name); join
     "half_symbol": fork test_half_symbol(seed_name); join
+    "late_frames": fork test_late_frames(seed_name); join
+    "tone_full": fork test_tone_full(seed_name); join
+    "tone_full_alloc": fork test_tone_full_alloc(seed_name); join
+    "interrupts": fork test_interrupts(seed_name); join
+    "slip_record": fork test_slip_record(seed_name); join
+    "reset_tone_full": fork test_reset_tone_full(seed_name); join
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask

@@ -114,13 +114,15 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
 - The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one.
 - Flop RAM rows are gated only in arrays of 4,096 bits or less, and the bank hold checks are compiled only in the runs with the gates forced open (`test-top-banks-open-*`). The proofs use a clock gate that passes every edge, so they cover the hold multiplexers but not the gate enables. The cover points of the gating in `cbd_top` are counted only in the coverage build.
+- `test-top-tone-full-alloc` fails. When the last busy context is released, a job token is still offered to the front. From the next cycle the block's own assertions report a pipeline domain open with no context busy (`pipeline_closed_idle_a`) and a job token offered with its sender or receiver closed (`job_clocked_a`) in every cycle, and a later burst adds scheduler assertions on that context (a retire before its token left, a token changed while waiting for ready). The test sends 52 CW tones with allocation enabled at 416 cycles per sample, so 32 contexts end as NO_UW. Probes outside the suite gave the same with 32 CW tones at 416 cycles per sample and with 4 at 64, the guaranteed rates of those loads, and not with 32 at 833, 8 at 416, or one at 64 or 416. In a run without the error limit the records and counters matched the model and a later burst was decoded.
+- The model does not skip late frames, so `test-top-late-frames` checks the late-frame count against a bound and the new learning period through `STATUS`, and then stops and starts the scanner on both sides before its burst. That burst is therefore detected on a floor learnt after the restart, not on the floor the block learnt by itself after the late frames, which no test compares with the model.
 - The allocator takes a frame's settings when it handles that frame's marker. That is the snapshot of the frame's tick only at or below the guaranteed scanner rate.
 - The record unit's proof is bounded to 24 cycles, not inductive. `test-scheduler` never reaches the one-cycle early-abort window, so that assertion is covered by the proof only. The allocator's cover run holds its settings fixed and places peaks on three tones.
 - In the builds without QPSK or Es/N0 the top-level tests are the modes test at 4,800 baud and the moderate test only (`test-top-no-qpsk-*`, `test-top-no-esn0-*`).
 - A pilot check waits for the next symbol beat, so a burst whose pilot block ends in the last job before the input stops stays busy until more samples arrive.
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
-- Coverage misses 15 of the 40 cover points of the test plan, among them an abort in the scheduler and the front, an OVERRUN record, a record with the slip field set, a full tone table and the drop, overrun and late-frame interrupts, so no top-level test reaches those events (`coverage`). The branches of `cbd_divider`, `cbd_regs`, `cbd_scheduler` and `cbd_ram_row` are below 90% each (the hold arms of gated register banks, which only the runs with the gates forced open take, are not in the coverage set). Verilator gives no counter to 91 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. The coverage target takes about 20 minutes on 8 cores and 106 CPU minutes in all, so CI on two cores has not been timed.
+- Coverage misses 15 of the 40 cover points of the test plan in its last whole run, among them an abort in the scheduler and the front, an OVERRUN record, a record with the slip field set, a full tone table and the drop, overrun and late-frame interrupts (`coverage`). The tests of late frames, the tone table, the interrupts and the slip field came after that run. Each passed in the coverage build on its own and they hit the points of the slip field, the full tone table, an ignored tone, a late frame and the drop and late-frame interrupts, but the whole target has not been run with them. The branches of `cbd_divider`, `cbd_regs`, `cbd_scheduler` and `cbd_ram_row` are below 90% each (the hold arms of gated register banks, which only the runs with the gates forced open take, are not in the coverage set). Verilator gives no counter to 91 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. The coverage target takes about 20 minutes on 8 cores and 106 CPU minutes in all, so CI on two cores has not been timed.
 - The top-level tests on the PDK's SRAM macro and clock-gate cell models (`test-top-macros-modes-4800`, `-modes-2400` and `-capacity`) run as `make test-macros`, outside `make test` and CI. They read a copy of the PDK cell models without specify blocks, because the cell's zero-delay module paths made them slow even with the simulator's option that drops specify blocks. All three passed, with the same record digests as the RTL runs, in 12, 20 and 105 minutes on a loaded machine, but on the RTL before the scanner's engine clock was split. The gate-level runs (`gatesim`) still read the PDK models as shipped.
 
 The tools are described in `tools/README.rst`.
