@@ -21,9 +21,6 @@ SIM_SRAM_MODELS = +define+FUNCTIONAL $(SIM_CELL_UDPS) -v $(PLAIN_CELL_MODELS) $(
 SIM_NETLIST_MODELS = -nospecify +define+FUNCTIONAL $(SIM_CELL_UDPS) -v $(CELL_MODEL_SOURCE) \
 	$(SIM_MACRO_MODELS)
 
-# Dumps of unpacked arrays too, for the activity of the power flow
-SIM_DUMP_FLAGS = +vcd_arrays
-
 # ELABORATION CHECK
 
 # TOP and ELAB_DEFINES are set for each run by the top Makefile
