@@ -257,6 +257,7 @@ module tb_cbd_top;
   longint unsigned domain_window;
   longint unsigned busy_cycles;  // cycles with a context busy in the scheduler, same window
   bit gates_open;  // every gate forced open from the testbench
+  bit dump_stop;  // a power run, which ends after its activity dump
   int unsigned wakes;  // init tokens in the cycle after the last release
 
   // The netlist keeps none of these nets by name, so its runs count no domain cycles
@@ -323,6 +324,11 @@ module tb_cbd_top;
     report_domains(when);
     if (gates_open) return;
 `ifdef CBD_GATE_LEVEL
+    // A power run on the netlist stops at its first record and claims no pass of the test
+    if (dump_stop) begin
+      tb_info($sformatf("%s: domain check not run on the netlist", when));
+      return;
+    end
     tb_error($sformatf("%s: the domain check needs the RTL", when));
 `endif
     if (busy_cycles != 0) tb_error($sformatf("%s: a context was busy in %0d cycles", when, busy_cycles));
@@ -755,11 +761,12 @@ module tb_cbd_top;
   // +VCD=file dumps the block for the power flow over +VCD_SAMPLES samples from sample +VCD_FROM.
   // With +VCD_BUSY=n the window opens +VCD_FROM samples after the first BUSY poll that finds at
   // least n contexts busy. The dump opens and closes on a rising edge, so the window is a whole
-  // number of cycles. With +VCD_STOP the run ends once the window has closed, and fails unless
-  // every record sent so far matched a model record and no error was seen. Such a run does not
-  // pass the test.
+  // number of cycles. With +VCD_STOP the run ends once the window has closed and a record has
+  // matched the model since it opened, and fails unless every record sent so far matched a model
+  // record and no error was seen. Such a run does not pass the test.
   int unsigned dump_busy;
   longint dump_busy_sample = -1;
+  int unsigned dump_matched_at_open;
 
   initial begin : activity_dump
     string  file;
@@ -768,6 +775,7 @@ module tb_cbd_top;
     longint stop;
     from = 0;
     samples = 0;
+    dump_stop = $test$plusargs("VCD_STOP");
     if ($value$plusargs("VCD=%s", file)) begin
       void'($value$plusargs("VCD_FROM=%d", from));
       void'($value$plusargs("VCD_SAMPLES=%d", samples));
@@ -778,13 +786,23 @@ module tb_cbd_top;
       stop = from + samples;
       while (!out_of_reset || sample_count < from) @(posedge clk);
       $dumpfile(file);
+`ifdef CBD_GATE_LEVEL
+      // Top level, units and the pins of their cells, without the scopes inside the macro models
+      $dumpvars(3, u_dut);
+`else
       $dumpvars(0, u_dut);
+`endif
+      dump_matched_at_open = records_matched;
       tb_info($sformatf("activity dump opens at sample %0d, cycle %0d", sample_count, cycle));
       while (sample_count < stop) @(posedge clk);
       $dumpoff;
       $dumpflush;
-      tb_info($sformatf("activity dump closes at sample %0d, cycle %0d", sample_count, cycle));
-      if ($test$plusargs("VCD_STOP")) stop_after_dump();
+      tb_info($sformatf("activity dump closes at sample %0d, cycle %0d, %0d records matched in it",
+                        sample_count, cycle, records_matched - dump_matched_at_open));
+      if (dump_stop) begin
+        while (records_matched == dump_matched_at_open) @(posedge clk);
+        stop_after_dump();
+      end
     end
   end
 
@@ -794,9 +812,12 @@ module tb_cbd_top;
       tb_error($sformatf("%0d records without a model record at the end of the dump",
                          dut_unmatched.size()));
     tb_info($sformatf(
-            "stopped after the activity dump: %0d records, %0d matched with the model, %0d model records pending, %0d errors",
+            "stopped after the activity dump at sample %0d, cycle %0d: %0d records, %0d matched with the model (%0d since the dump opened), %0d model records pending, %0d errors",
+            sample_count,
+            cycle,
             dut_records.size(),
             records_matched,
+            records_matched - dump_matched_at_open,
             model_unmatched.size(),
             errors
             ));
