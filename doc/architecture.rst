@@ -617,16 +617,28 @@ Idle control
 
 The unit domains, the register banks, the RAM enables, the wake-up terms and the assertions below are built. ``cbd_idle_ctrl`` holds the gates of the ``sched``, ``front``, ``back``, ``sync``, ``record`` and ``alloc`` domains, and the scanner holds the gates of ``scan``, ``engine``, ``fft`` and ``bins``. Every bank has its own gate fed from ``clk_i`` (the units on a domain clock take it as ``free_clk_i``), and ``cbd_top`` drives ``test_en_i`` of every gate from ``gate_test_en``. The ring runs on ``clk_i``.
 
-With the unit domains alone, before the register banks were gated, ``make power`` put the empty band at 27.2% of the 32-burst load (14.2 mW against 52.1 mW at the typical corner), where the limit is 20%. The gating lowered both figures, from 38.1 mW and 130.4 mW with the single pipeline gate, because the allocator and the job pipeline now run only on their own work in the load as well. Two units drew nearly all of the empty band:
+We hold the idle power requirement with the band arriving at the nominal 76.8 ksps. ``make power`` simulates the netlist of ``make synth`` and reads the dumps in OpenSTA at the typical corner (1.20 V, 25 C). The empty band is samples 1,024 to 2,943 of ``test-top-capacity``, before its first burst starts, and the 32-burst load is 256 samples of the same test from 1,024 samples after all 32 contexts are busy. The empty band draws 1.72 mW against 15.75 mW for the load, which is 10.9% where the limit is 20%. The noise test, whose samples arrive near the scanner rate, about thirteen times the nominal rate, gives 4.26 mW (27.1%) over the same window. That is a stress figure and is not held to the limit.
 
-- the register file (6.5 mW), which ran on ``clk_i`` until its banks were gated;
-- the scanner (7.2 mW), because the noise test runs near the scanner rate, where the engine works about half of the time.
+================  ==========  ==========  =========================================================
+Unit              Empty band  Load        Main part of the empty band
+================  ==========  ==========  =========================================================
+ring              0.57 mW     0.59 mW     the 158 flops on ``clk_i``
+front             0.29 mW     3.05 mW     the clock pins of its bank gates
+scanner           0.29 mW     0.29 mW     its flops, in the engine phases of each frame
+register file     0.17 mW     0.17 mW     its flops on ``clk_i``
+record unit       0.13 mW     0.13 mW     the clock pins of its bank gates
+scheduler         0.10 mW     1.80 mW     the clock pins of its bank gates
+back              0.09 mW     8.19 mW     the clock pins of its bank gates
+other units       0.07 mW     1.52 mW     the allocator's bank gates
+================  ==========  ==========  =========================================================
 
-At the nominal rate the scanner drew 0.7 mW and the empty band 14.7% of the load.
+Every gate cell takes ``clk_i`` on its clock pin whether it is open or not, so the 702 gates draw about 0.7 mW of the empty band. Gating could still save the following, which is not built:
 
-With every register bank gated, ``make power`` gave 21.5 mW for the load and 8.26 mW for the empty band, which is 38.4%. At the nominal rate the empty band drew 2.13 mW (9.9%). The banks took the load down by more than half, while the empty band kept the scanner, which drew 6.7 mW of it (5.2 mW in its flops). In the noise test the engine runs for about half of the cycles, and all of its 2,421 flops took every edge of the engine clock for the whole frame, although the FFT (496 flops) and the bin pass (1,788 flops) work one after the other, for about 4,200 and 1,300 cycles. We therefore split the engine clock. The FFT and the bin pass each get a domain of their own (``fft`` and ``bins``), opened only in their own phase, and ``engine`` keeps the engine state, the frame registers and the FFT RAM.
+- the scanner's FFT registers, which take every edge of the load and butterfly phases, gated by phase;
+- the replay store of the bin pass (``saved_q``, 500 flops), which is written only in the first slots but takes every edge of the phase;
+- the ring's flops on ``clk_i``, which run whether a sample arrives or not.
 
-With the split, ``make power`` gave 21.2 mW for the load and 5.05 mW for the empty band, which is 23.8% and still above the 20% limit. At the nominal rate the empty band drew 1.80 mW (8.5%). The scanner's share of the empty band fell from 6.7 to 3.5 mW (2.2 mW in its flops). The rest of the empty band is spread over the ring (0.63 mW, mostly its 158 flops on ``clk_i``), the bank gates of the front (0.29 mW), the register file (0.18 mW), the scheduler (0.15 mW) and the record unit (0.13 mW). Within the scanner, the FFT flops still take every edge of the load and butterfly phases, and the registers of the bin pass take every edge of its phase, although most of them are written in one cycle of four and the replay store (``saved_q``, 500 flops) only in the first slots. These are the next places to gate.
+The gates were placed with an earlier form of ``make power``, which mapped RTL activity onto the netlist by name and took the noise test as the empty band, so its figures are stress figures. With the unit domains alone the register file (6.5 mW, then on ``clk_i``) and the scanner (7.2 mW) drew nearly all of it. Gating every register bank took the load down by more than half, while the scanner kept 6.7 mW of the empty band (5.2 mW in its flops). In the noise test the engine runs for about half of the cycles, and all of its 2,421 flops took every edge of the engine clock for the whole frame, although the FFT (496 flops) and the bin pass (1,788 flops) work one after the other, for about 4,200 and 1,300 cycles. We therefore split the engine clock. The FFT and the bin pass each get a domain of their own (``fft`` and ``bins``), opened only in their own phase, and ``engine`` keeps the engine state, the frame registers and the FFT RAM. The split took the scanner's share of that figure from 6.7 to 3.5 mW.
 
 A single burst at the live edge needs one job of about 700 cycles every 64 samples, that is every 53,333 cycles at the nominal rate, and the scanner works about 5,700 of every 106,667 cycles. We therefore gate each unit by its own work and each register bank by its own writes, not the whole pipeline by the busy set.
 

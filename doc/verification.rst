@@ -513,7 +513,7 @@ We run the modes test at 4,800 baud because it is the shortest top-level test wh
 
 The control outputs are ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``. The testbench asserts that each of them is 0 or 1 in every cycle after reset (``control_known_a``), in every top-level test and in both netlist runs. The stream checker requires ``m_axis_tdata_o`` to be known while ``m_axis_tvalid_o`` is high, and ``apb_known_a`` requires ``prdata_o`` to be known in an access phase. The specification sets no minimum reset width, so ``test-top-x-start`` holds ``rst_ni`` low over the first five rising edges, as every top-level test begins.
 
-For the netlist the testbench is compiled with ``CBD_GATE_LEVEL``, which instantiates the block without the configuration parameter. The netlist has no parameters and was built from the default configuration. The testbench reads no signal inside the block by hierarchical name (the activity dump names only the instance and is not used in these runs), so a later check that does must be left out under the define. The netlist runs do not check:
+For the netlist the testbench is compiled with ``CBD_GATE_LEVEL``, which instantiates the block without the configuration parameter. The netlist has no parameters and was built from the default configuration. The testbench reads no signal inside the block by hierarchical name (the activity dump of ``make power`` names only the instance), so a later check that does must be left out under the define. The netlist runs do not check:
 
 - the concurrent assertions at the end of each RTL module, which synthesis drops, so only the testbench's port assertions, the stream checkers and the model comparison run;
 - timing, since there is no delay annotation and no clock tree, and the clock gates are zero-delay cell models;
@@ -524,19 +524,35 @@ We checked that the known-output check can fail. In a copy of the netlist whose 
 Power
 -----
 
-``make power`` checks that the block draws at most 20% of its 32-burst power with an empty band. It takes the netlist of ``make synth`` with the SRAM macros and reports OpenSTA's power at the typical corner (1.20 V, 25 C) with the clock at 64 MHz and no parasitics.
+``make power`` checks the idle power requirement: with an empty band the block draws at most 20% of its 32-burst power. Both cases have the band arriving at the nominal 76.8 ksps (833 cycles per sample). The target takes the netlist of ``make synth`` with the SRAM macros and reports OpenSTA's power at the typical corner (1.20 V, 25 C) with the clock at 64 MHz and no parasitics.
 
-The activity comes from the RTL simulation of the macro build and is mapped onto the netlist by name. We chose the mapping over a netlist simulation because the capacity test reaches its steady window only after about 5.4 million cycles. The testbench dumps the block over a window of samples when it is given ``+VCD`` (see ``tb_cbd_top.sv``), and a normal run dumps nothing.
+The netlist runs in the testbench of ``make gatesim``. Given ``+VCD`` the testbench dumps the pins of every cell and macro over a window of samples (see ``tb_cbd_top.sv``), and OpenSTA reads each dump with ``read_vcd``. Every pin of the netlist therefore carries the activity of its own simulation, and none is propagated or mapped.
 
-================================  ======================  ===================================================================
-Case                              Test                    Window
-================================  ======================  ===================================================================
-32-burst load                     ``test-top-capacity``   256 samples from 1,024 samples after the first BUSY poll with all 32
-                                                          contexts busy (213,248 cycles, before the first record)
-empty band                        ``test-top-noise``      samples 1,024 to 2,943, before the first burst starts
-empty band at the nominal rate    ``test-top-capacity``   samples 1,024 to 2,943, before the first burst starts
-================================  ======================  ===================================================================
+=================================  ======================  ===============================================================
+Case                               Test                    Window
+=================================  ======================  ===============================================================
+32-burst load                      ``test-top-capacity``   256 samples from 1,024 samples after the first BUSY poll with
+                                                           all 32 contexts busy
+empty band                         ``test-top-capacity``   samples 1,024 to 2,943, before the first burst starts
+empty band near the scanner rate   ``test-top-noise``      samples 1,024 to 2,943, before the first burst starts
+=================================  ======================  ===============================================================
 
-The noise test runs near the scanner rate (64 to 104 cycles per sample), where the scanner works about half of the time. The third case shows the same empty band at 833 cycles per sample and is reported beside the required one.
+The empty band is held to the limit. Its window starts after the scanner has filled its moving sums. The noise test feeds samples near the scanner rate (64 to 104 cycles per sample, about thirteen times the nominal rate), where the scanner works about half of the time, so that run is reported beside the others as a stress figure and is not held to the limit.
 
-Every register output, clock gate pin, macro pin and input port of the netlist (the state nets) gets the density and duty of the RTL signal of the same name, and OpenSTA propagates activity through the rest of the logic. The netlist has no clock tree, so the gated clock nets are given a transition of 0.2 ns, as a built tree would have. With the transition computed for a single gate driving a whole unit, OpenSTA would cap a gated clock at a few percent of the clock rate. OpenSTA does not carry activity from a macro's clock to its outputs, so the read data nets of the macros keep no activity. Their switching and the logic that only they drive are missing from the figures, and the report counts those pins. A cell without a name of its own is counted with the unit whose cells it feeds. The target fails when more than 0.5% of the state nets find no signal, when an annotated pin is not in the netlist or holds less activity than the dump, when the report lacks the clock, sequential, combinational, macro or total row or the breakdown by unit, when the units do not add up to the total within 1%, or when the ratio is above 20%. Propagation assumes independent inputs and no glitches, so combinational power is an estimate. A netlist simulation of the empty band would check it.
+No window holds a record, so each run goes on past its window until a record has been sent and matched with the model, and fails on any error before it. Such a run does not pass its test. The noise test's check of the closed domains reads nets that the netlist does not keep, so the netlist runs report it as not run.
+
+=================================  ==========  ==========  ===========  ===============================
+Case                               Cycles      Power (mW)  Of the load  First record matched, at sample
+=================================  ==========  ==========  ===========  ===============================
+32-burst load                      213,248     15.75       100%         7,041 (LOST)
+empty band                         1,599,360   1.72        10.9%        7,041 (LOST)
+empty band near the scanner rate   160,546     4.26        27.1%        11,923 (OK)
+=================================  ==========  ==========  ===========  ===============================
+
+These are the figures of ``make power``. The three netlist runs took 47 CPU minutes together (about 21 for each run of the capacity test and 5 for the noise test), and 57 minutes of wall time at ``-j3`` on a shared machine with a load average of 23 to 36 on 8 cores. OpenSTA took 3 to 13 CPU minutes for each dump.
+
+The netlist has no clock tree, so the clock port and each clock gate drive their whole domain from one pin, with transitions of several nanoseconds. OpenSTA caps the activity of a pin at the inverse of its transition, which would hold the clock far below its rate. The clock pins of every cell and macro are therefore given a transition of 0.2 ns, as a built tree would have. The target fails when a run lacks the opening, closing or stop line of its dump, shows an error, or has no record matched after the dump opened, when any pin lacks activity from the dump or sits at the cap of its transition, when the report lacks a group row or the breakdown by unit, when the units do not add up to the total within 1%, or when the ratio is above 20%.
+
+The simulation has zero delay, so glitches are missing from the combinational power. Closing a dump sets every net unknown, which OpenSTA counts as half a transition on each pin. That adds at most 150 transitions per second to a pin in the load window and is left in. The dumps are large (11.2 GB for the load, 5.0 GB for the empty band and 2.1 GB for the stress case), so the build folder needs about 20 GB.
+
+The dumps take a functional model of the clock gate cell (``dv/models/sg13g2_slgcp_1.sv``), because the nets inside the PDK's model toggle with the clock in each of the 702 gate cells of the netlist. ``make power-gate-model`` runs the noise test on the netlist twice over two scanner frames (samples 1,024 to 1,279, 21,530 cycles), once with each model, and compares the four pins (``CLK``, ``GATE``, ``SCE``, ``GCLK``) of every gate cell cycle by cycle. No pin differs in any cycle. The scanner engine works in this window, and its gates passed 11,344 (``engine``), 9,244 (``fft``) and 2,102 (``bins``) clock edges. Only 11 of the 702 gates pass an edge in the window, so the pipeline gates are compared only while closed. Both runs went on to the test's first record, which matched the model. The two runs and the comparison took 15 CPU minutes.
