@@ -555,4 +555,4 @@ The netlist has no clock tree, so the clock port and each clock gate drive their
 
 The simulation has zero delay, so glitches are missing from the combinational power. Closing a dump sets every net unknown, which OpenSTA counts as half a transition on each pin. That adds at most 150 transitions per second to a pin in the load window and is left in. The dumps are large (11.2 GB for the load, 5.0 GB for the empty band and 2.1 GB for the stress case), so the build folder needs about 20 GB.
 
-The dumps take a functional model of the clock gate cell (``dv/models/sg13g2_slgcp_1.sv``), because the nets inside the PDK's model toggle with the clock in each of the 702 gate cells of the netlist. ``make power-gate-model`` runs the noise test on the netlist twice over two scanner frames (samples 1,024 to 1,279, 21,530 cycles), once with each model, and compares the four pins (``CLK``, ``GATE``, ``SCE``, ``GCLK``) of every gate cell cycle by cycle. No pin differs in any cycle. The scanner engine works in this window, and its gates passed 11,344 (``engine``), 9,244 (``fft``) and 2,102 (``bins``) clock edges. Only 11 of the 702 gates pass an edge in the window, so the pipeline gates are compared only while closed. Both runs went on to the test's first record, which matched the model. The two runs and the comparison took 15 CPU minutes.
+The dumps take a functional model of the clock gate cell (``dv/models/sg13g2_slgcp_1.sv``), because the nets inside the PDK's model toggle with the clock in each of the 702 gate cells of the netlist. ``make power-gate-model`` runs the noise test on the netlist twice over two scanner frames (samples 1,024 to 1,279, 21,530 cycles), once with each model, and compares the four pins (``CLK``, ``GATE``, ``SCE``, ``GCLK``) of every gate cell cycle by cycle. No pin differs in any cycle. The scanner engine works in this window, and its gates passed 11,344 (``engine``), 9,244 (``fft``) and 2,102 (``bins``) clock edges. Only 11 of the 702 gates pass an edge in the window, so the pipeline gates are compared only while closed. Both runs went on to the test's first record, which matched the model. The two runs and the comparison took 15 CPU minutes. We checked that the comparison can fail: in a copy of the functional dump with one value of the ``fft`` gate's ``GCLK`` flipped, it reports that pin in one cycle.
