@@ -44,10 +44,17 @@ static const reg_info reg_map[] = {
     {REG_CNT_CLEAR, WO, 0, 0},
 };
 
+/* Header words 0 to 6 of the OVERRUN record that an abort after a given number of jobs would send */
+typedef struct overrun_point {
+  unsigned words[7];
+} overrun_point;
+
 typedef struct context {
   cbd_demod *demod;
   int running, released, mode, status, slips;
   long long start, jobs;
+  overrun_point *points;  /* one for every job count from 0 up to the finish */
+  int points_used, points_size;
 } context;
 
 typedef struct record {
@@ -184,6 +191,17 @@ static void process_frame(void) {
 
 /* CONTEXTS AND RECORDS */
 
+static void add_overrun_point(context *c) {
+  unsigned words[8];
+  if (c->points_used == c->points_size) {
+    c->points_size = c->points_size ? 2 * c->points_size : 256;
+    c->points = realloc(c->points, c->points_size * sizeof *c->points);
+    if (!c->points) abort();
+  }
+  cbd_demod_header(c->demod, words);
+  memcpy(c->points[c->points_used++].words, words, sizeof c->points[0].words);
+}
+
 void cbd_start_context(int ctx, long long start, unsigned word, const cbd_burst_cfg *cfg) {
   context *c = &m.ctx[ctx];
   c->running = 1;
@@ -192,7 +210,9 @@ void cbd_start_context(int ctx, long long start, unsigned word, const cbd_burst_
   c->start = start;
   c->jobs = 0;
   c->slips = 0;
+  c->points_used = 0;
   cbd_demod_init(c->demod, ctx, start, word, cfg);
+  add_overrun_point(c);
 }
 
 static void finish(int ctx) {
@@ -254,6 +274,7 @@ static void run_jobs(void) {
       }
       c->jobs++;
       if (cbd_demod_job(c->demod, iq)) finish(ctx);
+      else add_overrun_point(c);
     }
   }
 }
@@ -263,7 +284,10 @@ static void run_jobs(void) {
 void cbd_model_reset(int enable_qpsk, int enable_esn0) {
   cbd_demod *demods[CBD_CONTEXTS];
 
-  for (int c = 0; c < CBD_CONTEXTS; c++) demods[c] = m.ctx[c].demod ? m.ctx[c].demod : cbd_demod_new();
+  for (int c = 0; c < CBD_CONTEXTS; c++) {
+    demods[c] = m.ctx[c].demod ? m.ctx[c].demod : cbd_demod_new();
+    free(m.ctx[c].points);
+  }
   free(m.records);
   memset(&m, 0, sizeof m);
   for (int c = 0; c < CBD_CONTEXTS; c++) m.ctx[c].demod = demods[c];
@@ -399,6 +423,62 @@ void cbd_model_release(int ctx, long long stamp) {
 }
 
 int cbd_model_busy(void) { return (int)cbd_alloc_busy(); }
+
+/* OVERRUNS */
+
+static context *overrun_context(int ctx, int point) {
+  if (ctx < 0 || ctx >= CBD_CONTEXTS || !((cbd_alloc_busy() >> ctx) & 1) || m.ctx[ctx].released) {
+    cbd_fail("overrun of context %d, which holds no burst", ctx);
+    return NULL;
+  }
+  if (point < 0 || point >= m.ctx[ctx].points_used) return NULL;
+  return &m.ctx[ctx];
+}
+
+int cbd_model_overrun_points(int ctx) {
+  context *c = overrun_context(ctx, 0);
+  return c ? c->points_used : 0;
+}
+
+int cbd_model_overrun_len(int ctx, int point) {
+  context *c = overrun_context(ctx, point);
+  int symbols;
+  if (!c) return 0;
+  symbols = (int)(c->points[point].words[1] & 0x1FFF);
+  return HEADER_WORDS + (symbols * (c->mode ? 2 : 1) + 7) / 8;
+}
+
+int cbd_model_overrun_word(int ctx, int point, int w) {
+  context *c = overrun_context(ctx, point);
+  int per_symbol, symbols;
+  unsigned word = 0;
+  if (!c || w < 0) return 0;
+  if (w < 7) return (int)c->points[point].words[w];
+  if (w == 7) return 0;
+
+  /* soft values are those of the burst so far, which later jobs only extend */
+  per_symbol = c->mode ? 2 : 1;
+  symbols = (int)(c->points[point].words[1] & 0x1FFF);
+  for (int v = 8 * (w - HEADER_WORDS); v < 8 * (w - HEADER_WORDS + 1) && v < symbols * per_symbol; v++) {
+    int byte = cbd_demod_soft(c->demod, v / per_symbol);
+    unsigned nibble = (unsigned)(per_symbol == 2 && (v & 1) ? byte >> 4 : byte) & 0xF;
+    word |= nibble << (4 * (v % 8));
+  }
+  return (int)word;
+}
+
+long long cbd_model_context_start(int ctx) {
+  context *c = overrun_context(ctx, 0);
+  return c ? c->start : -1;
+}
+
+void cbd_model_overrun(int ctx) {
+  context *c = overrun_context(ctx, 0);
+  if (!c) return;
+  c->running = 0;
+  c->status = 3;
+  c->slips = 0;
+}
 
 int cbd_model_irq(void) { return (CBD_WORD(&m.regs, REG_IRQ_STATUS) & CBD_WORD(&m.regs, REG_IRQ_MASK)) != 0; }
 

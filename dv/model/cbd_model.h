@@ -81,6 +81,14 @@ int cbd_model_irq(void);                                          /* level of ir
 int cbd_model_errors(void);                                       /* inconsistent calls or results seen so far */
 const char *cbd_model_error_text(void);                           /* text of the first error, empty without one */
 
+/* OVERRUNS, WHICH DEPEND ON THE CYCLE TIMING AND COME FROM THE TESTBENCH. Point n of a context is
+   the OVERRUN record of its burst after n jobs, for every n below the job that finished it. */
+int cbd_model_overrun_points(int ctx);                            /* points of the burst that ctx holds */
+int cbd_model_overrun_len(int ctx, int point);                    /* words of the record at a point */
+int cbd_model_overrun_word(int ctx, int point, int w);            /* word w of it, catch-up samples 0 */
+long long cbd_model_context_start(int ctx);                       /* start sample of the burst that ctx holds */
+void cbd_model_overrun(int ctx);                                  /* the block ended ctx as OVERRUN, before its release */
+
 /* RECORDS, IN FINISH ORDER */
 int cbd_model_record_count(void);                                 /* records waiting in the queue */
 int cbd_model_record_len(int n);                                  /* words of record n, 0 is the oldest */
