@@ -142,6 +142,18 @@ package cbd_tb_pkg;
     int w
   );
   import "DPI-C" function void cbd_model_record_pop();
+  import "DPI-C" function int cbd_model_overrun_points(int ctx);
+  import "DPI-C" function int cbd_model_overrun_len(
+    int ctx,
+    int point
+  );
+  import "DPI-C" function int cbd_model_overrun_word(
+    int ctx,
+    int point,
+    int w
+  );
+  import "DPI-C" function longint cbd_model_context_start(int ctx);
+  import "DPI-C" function void cbd_model_overrun(int ctx);
   import "DPI-C" function int cbd_model_token_count();
   import "DPI-C" function longint cbd_model_token(
     int n,

@@ -34,6 +34,7 @@ module tb_cbd_top;
   bit out_of_reset_seen;
   longint unsigned first_ready_cycle;  // first edge that samples the block out of reset
   longint unsigned first_sample_cycle;  // edge that accepted sample 0
+  logic first_ready_tready;  // m_axis_tready_i on the first ready edge
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_of_reset_q <= 2'b00;
@@ -302,6 +303,25 @@ module tb_cbd_top;
   end
 `endif
 
+  // Aborts issued by the scheduler and passed by the front, void jobs and lapped ring reads
+  int unsigned scheduler_aborts;
+  int unsigned front_aborts;
+  int unsigned void_jobs;
+  int unsigned lapped_reads;
+
+`ifndef CBD_GATE_LEVEL
+  always @(posedge clk) begin : overrun_monitor
+    if (out_of_reset) begin
+      if (u_dut.u_scheduler.issue && u_dut.u_scheduler.issue_abort) scheduler_aborts++;
+      if (u_dut.front_valid && u_dut.front_ready && !u_dut.front_beat.is_data) begin
+        if (u_dut.front_beat.tok.kind == TokAbort) front_aborts++;
+        if (u_dut.front_beat.tok.kind == TokJob && u_dut.front_beat.tok.void_job) void_jobs++;
+      end
+      if (u_dut.u_ring.read && u_dut.u_ring.read_lapped) lapped_reads++;
+    end
+  end
+`endif
+
   function automatic void clear_domain_counts();
     foreach (domain_cycles[d]) domain_cycles[d] = 0;
     domain_window = 0;
@@ -486,10 +506,88 @@ module tb_cbd_top;
     model_unmatched.delete();
   endfunction
 
+  // OVERRUN
+
+  // The model runs every burst to its end, because the abort point depends on the cycle timing. An
+  // OVERRUN record must equal the record the model's context would send after some number of jobs,
+  // and its context is then ended in the model, whose own record of the burst is dropped.
+  bit overrun_check_on;
+  int unsigned overrun_records;
+  int unsigned overrun_model_dropped;  // model records of bursts the block ended as OVERRUN
+
+  function automatic bit overrun_point_equal(cbd_record r, int ctx, int point);
+    if (r.words.size() != cbd_model_overrun_len(ctx, point)) return 1'b0;
+    foreach (r.words[w])
+      if (w != 7 && r.words[w] !== 32'(cbd_model_overrun_word(ctx, point, w))) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic cbd_record overrun_point_record(int ctx, int point);
+    cbd_record r = new;
+    for (int w = 0; w < cbd_model_overrun_len(ctx, point); w++)
+      r.words.push_back(cbd_model_overrun_word(ctx, point, w));
+    return r;
+  endfunction
+
+  // The fewest jobs that give the record are taken, so the abort point test is the weakest one
+  // that the record allows
+  function automatic void check_overrun(cbd_record r);
+    int ctx = int'(r.ctx());
+    int points;
+    int jobs = -1;
+    longint start;
+    collect_model_records();
+    points = cbd_model_overrun_points(ctx);
+    start = cbd_model_context_start(ctx);
+    for (int p = 0; p < points && jobs < 0; p++) if (overrun_point_equal(r, ctx, p)) jobs = p;
+    if (jobs < 0) begin
+      int near = points - 1;
+      for (int p = points - 1; p >= 0; p--)
+        if (cbd_model_overrun_word(ctx, p, 1) == int'(r.words[1])) near = p;
+      if (near >= 0) begin
+        cbd_record model = overrun_point_record(ctx, near);
+        tb_error($sformatf(
+                 "OVERRUN record is none of the model's %0d points of context %0d, nearest after %0d jobs\n  dut   %s\n  model %s",
+                 points,
+                 ctx,
+                 near,
+                 r.describe(),
+                 model.describe()
+                 ));
+      end else begin
+        tb_error($sformatf("OVERRUN record of a context the model does not hold: %s", r.describe()));
+      end
+    end else begin
+      if (start + 64 * longint'(jobs) + RingDepth - 64 > r.stamp)
+        tb_error($sformatf(
+                 "OVERRUN after %0d jobs of a burst from sample %0d, whose abort point %0d was not reached at sample %0d: %s",
+                 jobs,
+                 start,
+                 start + 64 * longint'(jobs) + RingDepth - 64,
+                 r.stamp,
+                 r.describe()
+                 ));
+      tb_info($sformatf("OVERRUN of context %0d after %0d of the model's jobs, from sample %0d",
+                        ctx, jobs, start));
+    end
+    for (int m = 0; m < model_unmatched.size(); m++) begin
+      if (model_unmatched[m].ctx() == r.ctx()) begin
+        tb_info($sformatf("model record dropped for the OVERRUN: %s", model_unmatched[m].describe()));
+        model_unmatched.delete(m);
+        overrun_model_dropped++;
+        break;
+      end
+    end
+    cbd_model_overrun(ctx);
+    overrun_records++;
+  endfunction
+
   function automatic void finish_record();
     int unsigned ctx = current.ctx();
+    bit overran = overrun_check_on && current.status() == RecordOverrun;
     current.end_cycle = cycle;
     current.stamp = sample_count;
+    if (overran) check_overrun(current);
     cbd_model_release(int'(ctx), sample_count);
     if (busy_check_on && !busy_seen[ctx])
       tb_error(
@@ -503,8 +601,10 @@ module tb_cbd_top;
             "record %0d: %s catch-up %0d", dut_records.size(), current.describe(), current.catchup()
             ));
     dut_records.push_back(current);
-    dut_unmatched.push_back(current);
-    match_records();
+    if (!overran) begin
+      dut_unmatched.push_back(current);
+      match_records();
+    end
     current = null;
   endfunction
 
@@ -849,6 +949,7 @@ module tb_cbd_top;
     if (out_of_reset && !out_of_reset_seen) begin
       out_of_reset_seen = 1'b1;
       first_ready_cycle = cycle;
+      first_ready_tready = m_axis_tready;
     end
     if (rst_n && psel && penable && pready) apb_complete(sample_now);
     if (rst_n && m_axis_tvalid && m_axis_tready) sink_word();
