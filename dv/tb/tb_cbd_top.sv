@@ -308,14 +308,30 @@ module tb_cbd_top;
   int unsigned front_aborts;
   int unsigned void_jobs;
   int unsigned lapped_reads;
+  int unsigned front_jobs[32];  // jobs with data passed by the front since the context's init
+  bit front_overrun_seen[32];  // an abort or a void job of the context since its init
+  longint front_overrun_stamp[32];  // samples accepted before the first of them
+  int unsigned front_overrun_jobs[32];  // jobs with data before it
 
 `ifndef CBD_GATE_LEVEL
   always @(posedge clk) begin : overrun_monitor
+    token_t token;
     if (out_of_reset) begin
       if (u_dut.u_scheduler.issue && u_dut.u_scheduler.issue_abort) scheduler_aborts++;
       if (u_dut.front_valid && u_dut.front_ready && !u_dut.front_beat.is_data) begin
-        if (u_dut.front_beat.tok.kind == TokAbort) front_aborts++;
-        if (u_dut.front_beat.tok.kind == TokJob && u_dut.front_beat.tok.void_job) void_jobs++;
+        token = u_dut.front_beat.tok;
+        if (token.kind == TokAbort) front_aborts++;
+        if (token.kind == TokJob && token.void_job) void_jobs++;
+        if (token.kind == TokInit) begin
+          front_jobs[token.ctx] = 0;
+          front_overrun_seen[token.ctx] = 1'b0;
+        end
+        if ((token.kind == TokAbort || token.void_job) && !front_overrun_seen[token.ctx]) begin
+          front_overrun_seen[token.ctx] = 1'b1;
+          front_overrun_stamp[token.ctx] = sample_count;
+          front_overrun_jobs[token.ctx] = front_jobs[token.ctx];
+        end
+        if (token.kind == TokJob && !token.void_job) front_jobs[token.ctx]++;
       end
       if (u_dut.u_ring.read && u_dut.u_ring.read_lapped) lapped_reads++;
     end
@@ -529,28 +545,40 @@ module tb_cbd_top;
     return r;
   endfunction
 
-  // The fewest jobs that give the record are taken, so the abort point test is the weakest one
-  // that the record allows
+  // The record must be the model's after as many jobs as passed the front before the first abort
+  // or void job of the context, and that job's abort point must have been reached when it passed.
+  // The netlist runs cannot see the front, so they take the fewest jobs that give the record and
+  // the sample count at its last word, which is the weakest test the record allows.
   function automatic void check_overrun(cbd_record r);
     int ctx = int'(r.ctx());
     int points;
     int jobs = -1;
     longint start;
+    longint stamp = front_overrun_seen[ctx] ? front_overrun_stamp[ctx] : r.stamp;
     collect_model_records();
     points = cbd_model_overrun_points(ctx);
     start = cbd_model_context_start(ctx);
-    for (int p = 0; p < points && jobs < 0; p++) if (overrun_point_equal(r, ctx, p)) jobs = p;
+    if (front_overrun_seen[ctx]) begin
+      if (int'(front_overrun_jobs[ctx]) < points && overrun_point_equal(r, ctx, int'(front_overrun_jobs[ctx])))
+        jobs = int'(front_overrun_jobs[ctx]);
+    end else begin
+      for (int p = 0; p < points && jobs < 0; p++) if (overrun_point_equal(r, ctx, p)) jobs = p;
+    end
     if (jobs < 0) begin
       int near = points - 1;
       for (int p = points - 1; p >= 0; p--)
         if (cbd_model_overrun_word(ctx, p, 1) == int'(r.words[1])) near = p;
       if (near >= 0) begin
-        cbd_record model = overrun_point_record(ctx, near);
+        cbd_record model;
+        if (front_overrun_seen[ctx] && int'(front_overrun_jobs[ctx]) < points)
+          near = int'(front_overrun_jobs[ctx]);
+        model = overrun_point_record(ctx, near);
         tb_error($sformatf(
-                 "OVERRUN record is none of the model's %0d points of context %0d, nearest after %0d jobs\n  dut   %s\n  model %s",
-                 points,
+                 "OVERRUN record differs from the model's record of context %0d after %0d jobs (%0d jobs passed the front, %0d points)\n  dut   %s\n  model %s",
                  ctx,
                  near,
+                 front_overrun_seen[ctx] ? int'(front_overrun_jobs[ctx]) : -1,
+                 points,
                  r.describe(),
                  model.describe()
                  ));
@@ -558,17 +586,19 @@ module tb_cbd_top;
         tb_error($sformatf("OVERRUN record of a context the model does not hold: %s", r.describe()));
       end
     end else begin
-      if (start + 64 * longint'(jobs) + RingDepth - 64 > r.stamp)
+      longint abort_point = start + 64 * longint'(jobs) + longint'(RingDepth) - 64;
+      if (abort_point > stamp)
         tb_error($sformatf(
                  "OVERRUN after %0d jobs of a burst from sample %0d, whose abort point %0d was not reached at sample %0d: %s",
                  jobs,
                  start,
-                 start + 64 * longint'(jobs) + RingDepth - 64,
-                 r.stamp,
+                 abort_point,
+                 stamp,
                  r.describe()
                  ));
-      tb_info($sformatf("OVERRUN of context %0d after %0d of the model's jobs, from sample %0d",
-                        ctx, jobs, start));
+      tb_info($sformatf(
+              "OVERRUN of context %0d after %0d of the model's jobs, from sample %0d, %0d samples past the abort point",
+              ctx, jobs, start, stamp - abort_point));
     end
     for (int m = 0; m < model_unmatched.size(); m++) begin
       if (model_unmatched[m].ctx() == r.ctx()) begin
