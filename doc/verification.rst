@@ -13,7 +13,9 @@ The model (``dv/model``) is transaction-level. It takes the sample stream and th
 - every APB write, with a flag for a write in the cycle of a frame tick;
 - every record release (the cycle the record's last word is accepted).
 
-With those, the choice of context, every header field except catch-up samples, and every soft value are fixed by the sample stream. Catch-up samples depend on the scheduling of the whole pipeline and are checked against a bound. Late frames and overruns are not modelled. The tests that provoke them check the status and counters directly.
+With those, the choice of context, every header field except catch-up samples, and every soft value are fixed by the sample stream. Catch-up samples depend on the scheduling of the whole pipeline and are checked against a bound. Late frames are not modelled. The tests that provoke them check the status and counters directly.
+
+Which context overruns, and after how many jobs, depends on the cycle timing, so the model runs every burst to its end. For each busy context it keeps the OVERRUN record that an abort after each of its jobs would give. The testbench counts the jobs with data that pass the front for each context. When the block sends an OVERRUN record, it must equal, in every word but catch-up samples, the model's record after as many jobs as passed the front before the context's first abort or void job, and the abort point of the next job n (``S0 + 64 n + 8192 - 64``) must lie at or below the sample count when that abort or void job passed the front. The netlist runs cannot see the front, so there the fewest jobs that give the record and the sample count at its last word are taken. The model then ends the context as OVERRUN, which counts the record in ``CNT_REC_OVR`` and the overrun interrupt at its release, and its own record of the burst is dropped. The other records are matched as usual.
 
 The demodulation chain of one context (``cbd_model_demod.c``) has an interface of its own. The curve runs and the back-end unit testbench use it without the scanner and the allocator.
 
@@ -200,6 +202,12 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-slip``
      - four clean bursts of 64 data symbols (OQPSK and QPSK at both rates), then four OQPSK bursts of ``curves-short`` with 256 data symbols, each rebuilt on its own channel seed from its name, after a reset: one whose timing stays just below the slip bound and three that slide past it, the same bursts as in ``model-decode``
      - records word for word, the model's record OK with the whole payload for the first five and LOST from the slip watch with fewer data symbols than the payload for the last three, payload of the clean bursts equal to the transmitted bits
+   * - ``test-top-overrun`` (known issue)
+     - 32 BPSK bursts at 2,400 baud 2 kHz apart at 200 cycles per sample, with ``GUARD`` at 4,000 so that each context starts near its abort point, then a stretch of 8,704 samples in consecutive cycles with the scanner stopped, while a BPSK, a QPSK and an OQPSK burst at 4,800 baud are past their UW and a BPSK burst at 2,400 baud is in its preamble, then one OQPSK burst after the scanner has learned again
+     - every OVERRUN record as described under Reference model, every other record word for word, one record per carrier, ``CNT_REC_OVR`` equal to the OVERRUN records sent, the overrun interrupt held while masked, raised when unmasked and cleared, every burst of the stretch ended as OVERRUN (the three locked ones with their data symbols so far equal to the transmitted bits, the fourth without UW lock), as many aborts through the front as the scheduler issued, at least one void job and one lapped read, the burst after the stretch OK. Hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``. 6.0 million cycles, 58 s wall and 82 s of CPU with the compile on the loaded machine
+   * - ``test-top-reset-overrun``
+     - the four bursts of the stretch twice: a reset 8,448 samples into the stretch, before any record has left, and a reset while the second OVERRUN record waits on a stalled sink after the first has raised the unmasked overrun interrupt, each followed by a QPSK burst at 4,800 baud
+     - a sample accepted, an APB write set up and ``m_axis_tready_i`` high in the first cycle after each reset, every register at its reset value after the first, the OVERRUN record sent before the second reset as under Reference model, the records after each reset word for word and equal to the transmitted bits. Hits the cover points of ``test-top-overrun`` and ``reset_in_traffic_c``. 4.5 million cycles, 45 s wall and 52 s of CPU with the compile
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)
@@ -467,7 +475,7 @@ The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.
    * - ``ring_both_clients_c``
      - both clients waiting for the read port
    * - ``ring_lapped_read_c``
-     - a lapped read
+     - a lapped read (``test-top-overrun``, ``test-top-reset-overrun``)
    * - ``scanner_late_frame_c``
      - a late scanner frame
    * - ``alloc_detection_c``, ``alloc_merge_c``, ``alloc_drop_c``, ``alloc_ignored_c``, ``alloc_out_of_band_c``, ``alloc_expired_c``, ``alloc_tone_full_c``, ``alloc_release_c``
@@ -475,7 +483,7 @@ The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.
    * - ``alloc_all_busy_c``
      - every context owned (33rd burst)
    * - ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``
-     - an abort issued and passed through the front, a void job
+     - an abort issued and passed through the front, a void job (``test-top-overrun``, ``test-top-reset-overrun``)
    * - ``record_ok_c``, ``record_lost_c``, ``record_no_uw_c``, ``record_overrun_c``, ``record_slip_c``
      - every record status, and a record with a slip
    * - ``finish_bpsk_2400_c`` to ``finish_oqpsk_4800_c``

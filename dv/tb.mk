@@ -14,8 +14,10 @@ TB_SIM_ARGS = -f $(RTL_LIST) $(TB_INCLUDES) $(TB_SOURCES) $(TB_C) --top $(TB_TOP
 TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burst noise \
 	backpressure oqpsk-timing drop nominal capacity capacity-close adjacent-bins ring-wrap band-edge \
 	stop-early stall-ring reset-idle wake reset-traffic x-start slip
+TB_TESTS += reset-overrun
 
 TB_KNOWN_ISSUES :=
+TB_KNOWN_ISSUES += overrun
 
 # A test is named by its target; its seed name is the target with underscores
 define tb_test_rule

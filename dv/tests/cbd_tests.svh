@@ -92,6 +92,7 @@ endtask
 `include "cbd_test_reset_traffic.svh"
 `include "cbd_test_x_start.svh"
 `include "cbd_test_slip.svh"
+`include "cbd_test_overrun.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -127,6 +128,8 @@ task automatic run_test(string name);
     "reset_traffic": fork test_reset_traffic(seed_name); join
     "x_start": fork test_x_start(seed_name); join
     "slip": fork test_slip(seed_name); join
+    "overrun": fork test_overrun(seed_name); join
+    "reset_overrun": fork test_reset_overrun(seed_name); join
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
