@@ -203,11 +203,11 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - four clean bursts of 64 data symbols (OQPSK and QPSK at both rates), then four OQPSK bursts of ``curves-short`` with 256 data symbols, each rebuilt on its own channel seed from its name, after a reset: one whose timing stays just below the slip bound and three that slide past it, the same bursts as in ``model-decode``
      - records word for word, the model's record OK with the whole payload for the first five and LOST from the slip watch with fewer data symbols than the payload for the last three, payload of the clean bursts equal to the transmitted bits
    * - ``test-top-overrun`` (known issue)
-     - 32 BPSK bursts at 2,400 baud 2 kHz apart at 200 cycles per sample, with ``GUARD`` at 4,000 so that each context starts near its abort point, then a stretch of 8,704 samples in consecutive cycles with the scanner stopped, while a BPSK, a QPSK and an OQPSK burst at 4,800 baud are past their UW and a BPSK burst at 2,400 baud is in its preamble, then one OQPSK burst after the scanner has learned again
-     - every OVERRUN record as described under Reference model, every other record word for word, one record per carrier, ``CNT_REC_OVR`` equal to the OVERRUN records sent, the overrun interrupt held while masked, raised when unmasked and cleared, every burst of the stretch ended as OVERRUN (the three locked ones with their data symbols so far equal to the transmitted bits, the fourth without UW lock), as many aborts through the front as the scheduler issued, at least one void job and one lapped read, the burst after the stretch OK. Hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``. 6.0 million cycles, 58 s wall and 82 s of CPU with the compile on the loaded machine
+     - 32 BPSK bursts at 2,400 baud 2 kHz apart at 200 cycles per sample, with ``GUARD`` at 4,000 so that each context starts near its abort point, then a stretch of 8,704 samples in consecutive cycles with the scanner stopped, while two BPSK, two QPSK and two OQPSK bursts at 4,800 baud are past their UW and two BPSK bursts at 2,400 baud are in their preamble, then one OQPSK burst after the scanner has learned again
+     - every OVERRUN record as described under Reference model, every other record word for word, one record per carrier, ``CNT_REC_OVR`` equal to the OVERRUN records sent, the overrun interrupt held while masked, raised when unmasked and cleared, every burst of the stretch ended as OVERRUN (the six locked ones with their data symbols so far equal to the transmitted bits, the other two without UW lock), as many aborts through the front as the scheduler issued, at least one void job and one lapped read, the burst after the stretch OK. Hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``. 6.0 million cycles, 41 s wall and 84 s of CPU with the compile on the loaded machine
    * - ``test-top-reset-overrun``
-     - the four bursts of the stretch twice: a reset 8,448 samples into the stretch, before any record has left, and a reset while the second OVERRUN record waits on a stalled sink after the first has raised the unmasked overrun interrupt, each followed by a QPSK burst at 4,800 baud
-     - a sample accepted, an APB write set up and ``m_axis_tready_i`` high in the first cycle after each reset, every register at its reset value after the first, the OVERRUN record sent before the second reset as under Reference model, the records after each reset word for word and equal to the transmitted bits. Hits the cover points of ``test-top-overrun`` and ``reset_in_traffic_c``. 4.5 million cycles, 45 s wall and 52 s of CPU with the compile
+     - the eight bursts of the stretch twice: a reset 8,448 samples into the stretch, before any record has left, and a reset while the fifth OVERRUN record waits on a stalled sink after the first four have raised the unmasked overrun interrupt, each followed by a QPSK burst at 4,800 baud
+     - a sample accepted, an APB write set up and ``m_axis_tready_i`` high in the first cycle after each reset, every register at its reset value after the first, the OVERRUN record sent before the second reset as under Reference model, the records after each reset word for word and equal to the transmitted bits. Hits the cover points of ``test-top-overrun`` and ``reset_in_traffic_c``. 5.8 million cycles, 32 s wall and 57 s of CPU with the compile
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)

@@ -1,5 +1,5 @@
 // Overruns: 32 bursts above the demodulation rate, then a stretch of back-to-back samples longer
-// than the ring while four contexts demodulate
+// than the ring while eight contexts demodulate
 
 // Every record since first must belong to exactly one of the carriers, and each carrier must
 // have exactly one record
@@ -38,17 +38,26 @@ task automatic check_irq_overrun(bit status, bit line, string what);
                        what, value, irq, status, line));
 endtask
 
-// Four bursts, one per segment of stretch_segments, placed so that when the stretch begins the
-// first three are past their UW and the last is still in its preamble. All of them end on air
-// before the stretch does.
-function automatic void stretch_bursts(longint stretch, output int burst[4], output real hz[4]);
-  int mode[4] = '{0, 1, 2, 0};
-  int rate[4] = '{4800, 4800, 4800, 2400};
-  int payload[4] = '{512, 512, 256, 64};
-  longint lead[4] = '{6000, 4500, 3700, 4000};  // samples from the burst start to the stretch
-  real centre[4] = '{-25000.0, -8000.0, 8000.0, 25000.0};
-  for (int k = 0; k < 4; k++) begin
-    hz[k] = centre[k] + random_real(-2000.0, 2000.0);
+// Eight bursts, two per segment of stretch_segments, placed so that when the stretch begins the
+// first six are past their UW and the last two are still in their preamble. All of them end on
+// air before the stretch does.
+localparam int StretchBursts = 8;
+
+function automatic bit stretch_locked(int k);
+  return k < 6;
+endfunction
+
+function automatic void stretch_bursts(longint stretch, output int burst[StretchBursts],
+                                       output real hz[StretchBursts]);
+  int mode[StretchBursts] = '{0, 0, 1, 1, 2, 2, 0, 0};
+  int rate[StretchBursts] = '{4800, 4800, 4800, 4800, 4800, 4800, 2400, 2400};
+  int payload[StretchBursts] = '{512, 512, 512, 512, 256, 256, 64, 64};
+  longint lead[StretchBursts] = '{6000, 5200, 4500, 4800, 3700, 4000, 4000, 3200};  // to the stretch
+  real centre[StretchBursts] = '{
+      -29000.0, -21000.0, -12000.0, -4000.0, 5000.0, 12000.0, 21000.0, 29000.0
+  };
+  for (int k = 0; k < StretchBursts; k++) begin
+    hz[k] = centre[k] + random_real(-1000.0, 1000.0);
     burst[k] = add_burst(mode[k], rate[k], stretch - lead[k] + chan_offset, hz[k], payload[k], 25.0,
                          random_real(0.0, 16.0), 0.0, 0.0, random_real(0.0, 360.0));
   end
@@ -73,11 +82,11 @@ task automatic back_to_back_stretch(longint unsigned samples, int unsigned spaci
   set_spacing(spacing_after);
 endtask
 
-// The stretch bursts after the stretch: the three locked ones end as OVERRUN with their data
-// symbols so far equal to the transmitted bits, and the one in its preamble as OVERRUN without
-// UW lock
-task automatic check_stretch_records(int burst[4], real hz[4], int unsigned first, string what);
-  for (int k = 0; k < 4; k++) begin
+// The stretch bursts after the stretch: the locked ones end as OVERRUN with their data symbols so
+// far equal to the transmitted bits, and those in their preamble as OVERRUN without UW lock
+task automatic check_stretch_records(int burst[StretchBursts], real hz[StretchBursts],
+                                     int unsigned first, string what);
+  for (int k = 0; k < StretchBursts; k++) begin
     cbd_record found = null;
     for (int unsigned r = first; r < dut_records.size(); r++) begin
       if (hz_distance(hz_of_word(dut_records[r].frequency()), hz[k]) < 300.0) begin
@@ -89,7 +98,7 @@ task automatic check_stretch_records(int burst[4], real hz[4], int unsigned firs
       tb_error($sformatf("%s: burst %0d has no record", what, burst[k]));
     end else if (found.status() != RecordOverrun) begin
       tb_error($sformatf("%s: burst %0d did not overrun: %s", what, burst[k], found.describe()));
-    end else if (k < 3) begin
+    end else if (stretch_locked(k)) begin
       int unsigned wrong;
       if (found.symbols() == 0 || burst_of_record(found) != burst[k]) begin
         tb_error($sformatf("%s: burst %0d was locked but its OVERRUN record is not: %s", what,
@@ -131,8 +140,8 @@ task automatic test_overrun(string seed_name);
   localparam logic [31:0] LoadUwLimit = 32'd360;
   localparam longint unsigned StretchSamples = longint'(RingDepth) + 512;
   real frequency[] = new[Bursts];
-  real stretch_hz[4];
-  int stretch_burst[4];
+  real stretch_hz[StretchBursts];
+  int stretch_burst[StretchBursts];
   int recovery;
   int unsigned first;
   int unsigned survivors;
@@ -188,7 +197,7 @@ task automatic test_overrun(string seed_name);
 
   // BACK-TO-BACK STRETCH
 
-  // Four contexts demodulate when the stretch begins. Every read waits while a sample is written
+  // Eight contexts demodulate when the stretch begins. Every read waits while a sample is written
   // in each cycle, so each context's next job is either void or aborted.
   truth_check_on = 1'b1;
   reg_write(RegGuard, 32'd256);
@@ -199,7 +208,8 @@ task automatic test_overrun(string seed_name);
   stretch_bursts(stretch, stretch_burst, stretch_hz);
   wait_samples(stretch - 2 * FrameStep - 64);
   reg_read(RegBusy, value);
-  if ($countones(value) != 4) tb_error($sformatf("BUSY is %08h before the stretch", value));
+  if ($countones(value) != StretchBursts)
+    tb_error($sformatf("BUSY is %08h before the stretch", value));
   back_to_back_stretch(StretchSamples, ScannerSpacing);
   set_ctrl(1'b1, 1'b1);
   wait_samples(sample_count + 4 * FrameStep);
@@ -254,10 +264,10 @@ task automatic burst_after_reset(string what);
 endtask
 
 task automatic test_reset_overrun(string seed_name);
-  localparam int unsigned Spacing = 128;
+  localparam int unsigned Spacing = 200;
   localparam logic [31:0] FirstCycleGuard = 32'd320;
-  real hz[4];
-  int burst[4];
+  real hz[StretchBursts];
+  int burst[StretchBursts];
   int unsigned first;
   longint stretch;
   logic [11:0] skip[$];
@@ -282,8 +292,8 @@ task automatic test_reset_overrun(string seed_name);
   check_reset_values("after the reset in a stretch", skip);
   burst_after_reset("after the reset in a stretch");
 
-  // Reset while an OVERRUN record waits on a stalled sink, after the first one has raised the
-  // overrun interrupt
+  // Reset while an OVERRUN record waits on a stalled sink, after half of them have left and raised
+  // the overrun interrupt
   first = dut_records.size();
   reg_write(RegIrqMask, 32'(1 << IrqOverrun));
   stretch = sample_count + 9000;
@@ -291,13 +301,16 @@ task automatic test_reset_overrun(string seed_name);
   set_spacing(Spacing);
   wait_samples(stretch - 2 * FrameStep - 64);
   back_to_back_stretch(longint'(RingDepth) + 512, Spacing);
-  while (dut_records.size() == first && sample_count < stretch + 12000) @(negedge clk);
+  while (dut_records.size() < first + StretchBursts / 2 && sample_count < stretch + 12000)
+    @(negedge clk);
   sink_stall = 1'b1;
   while (!m_axis_tvalid && sample_count < stretch + 12000) @(negedge clk);
   wait_cycles(4);
-  if (dut_records.size() != first + 1 || dut_records[first].status() != RecordOverrun || !irq)
-    tb_error($sformatf("%0d records after the stretch and irq_o %b, expected one OVERRUN record and the interrupt",
-                       dut_records.size() - first, irq));
+  if (dut_records.size() != first + StretchBursts / 2 ||
+      count_status(RecordOverrun) != StretchBursts / 2 || !irq)
+    tb_error($sformatf(
+             "%0d records after the stretch, %0d OVERRUN in the test, irq_o %b, expected %0d OVERRUN records and the interrupt",
+             dut_records.size() - first, count_status(RecordOverrun), irq, StretchBursts / 2));
   if (!m_axis_tvalid || (current == null ? m_axis_tdata[23:20] : 4'(current.status())) != 4'(RecordOverrun))
     tb_error("no OVERRUN record held on the stalled sink");
   reset_in_overrun(RegIrqMask, 32'(1 << IrqOverrun), "reset in an OVERRUN record");
