@@ -207,7 +207,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - every OVERRUN record as described under Reference model, every other record word for word, one record per carrier, ``CNT_REC_OVR`` equal to the OVERRUN records sent, the overrun interrupt held while masked, raised when unmasked and cleared, every burst of the stretch ended as OVERRUN (the six locked ones with their data symbols so far equal to the transmitted bits, the other two without UW lock), as many aborts through the front as the scheduler issued, at least one void job and one lapped read, the burst after the stretch OK. In the coverage build, with its error limit raised, it hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``. 6.0 million cycles, 41 s wall and 84 s of CPU with the compile on the loaded machine
    * - ``test-top-reset-overrun``
      - the eight bursts of the stretch twice: a reset 8,448 samples into the stretch, before any record has left, and a reset while the fifth OVERRUN record waits on a stalled sink after the first four have raised the unmasked overrun interrupt, each followed by a QPSK burst at 4,800 baud
-     - a sample accepted, an APB write set up and ``m_axis_tready_i`` high in the first cycle after each reset, every register at its reset value after the first, the OVERRUN record sent before the second reset as under Reference model, the records after each reset word for word and equal to the transmitted bits. In the coverage build it hits the six cover points of ``test-top-overrun``, ``reset_in_traffic_c``, ``sample_after_reset_c`` and ``apb_setup_after_reset_c``. 5.8 million cycles, 32 s wall and 57 s of CPU with the compile
+     - a sample accepted, an APB write set up and ``m_axis_tready_i`` high in the first cycle after each reset, every register at its reset value after the first, the four OVERRUN records sent before the second reset as under Reference model, the records after each reset word for word and equal to the transmitted bits. In the coverage build it hits the six cover points of ``test-top-overrun``, ``reset_in_traffic_c``, ``sample_after_reset_c`` and ``apb_setup_after_reset_c``. 5.8 million cycles, 32 s wall and 57 s of CPU with the compile
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)
@@ -448,7 +448,7 @@ Four units are below 90% of branches (``cbd_divider``, ``cbd_regs``, ``cbd_sched
 - saturation limits of the timing loop in ``cbd_timing``,
 - rare events that no top-level test reaches, such as an abort and an OVERRUN record, a lapped ring read, an ignored detection and a full tone table, which are also the cover points not hit.
 
-These figures were taken before ``test-top-reset-overrun`` and ``test-top-overrun`` were added. A single coverage run of ``test-top-reset-overrun`` (``build/coverage/reset-overrun.dat``, 257 s of CPU) hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``, and the reset points. ``test-top-overrun`` is a known issue, so the coverage set leaves it out. In the coverage build it stops at the error limit of 200 on the block's assertion ``pipeline_closed_idle_a``. With the limit raised it runs to its end with 1,268 such errors and hits the same six points.
+These figures were taken before ``test-top-reset-overrun`` and ``test-top-overrun`` were added. A single coverage run of ``test-top-reset-overrun`` (``build/coverage/reset-overrun.dat``, 257 s of CPU) hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``, and the reset points. ``test-top-overrun`` is a known issue, so the coverage set leaves it out. In the coverage build it stops at the error limit of 200 on the block's assertion ``pipeline_closed_idle_a``. With the limit raised it runs to its end with 1,268 such errors and hits the same six points. In the coverage build the valid/ready hold assertions of the scheduler, front, back, frame sync and record unit also fail at the resets of ``test-top-reset-traffic`` (4 errors) and ``test-top-reset-overrun`` (10 errors), which the simulator runs of the same tests do not report. Such a run still exits with zero and counts as passed, because it stays below the error limit.
 
 The last quadrant rotation of ``cbd_esn0`` (lines 194 to 196) and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed as well and have not been reviewed against the RTL yet.
 
