@@ -13,7 +13,9 @@ The model (``dv/model``) is transaction-level. It takes the sample stream and th
 - every APB write, with a flag for a write in the cycle of a frame tick;
 - every record release (the cycle the record's last word is accepted).
 
-With those, the choice of context, every header field except catch-up samples, and every soft value are fixed by the sample stream. Catch-up samples depend on the scheduling of the whole pipeline and are checked against a bound. Late frames and overruns are not modelled. The tests that provoke them check the status and counters directly.
+With those, the choice of context, every header field except catch-up samples, and every soft value are fixed by the sample stream. Catch-up samples depend on the scheduling of the whole pipeline and are checked against a bound. Late frames are not modelled. The tests that provoke them check the status and counters directly.
+
+Which context overruns, and after how many jobs, depends on the cycle timing, so the model runs every burst to its end. For each busy context it keeps the OVERRUN record that an abort after each of its jobs would give. The testbench counts the jobs with data that pass the front for each context. When the block sends an OVERRUN record, it must equal, in every word but catch-up samples, the model's record after as many jobs as passed the front before the context's first abort or void job, and the abort point of the next job n (``S0 + 64 n + 8192 - 64``) must lie at or below the sample count when that abort or void job passed the front. The netlist runs cannot see the front, so there the fewest jobs that give the record and the sample count at its last word are taken. The model then ends the context as OVERRUN, which counts the record in ``CNT_REC_OVR`` and the overrun interrupt at its release, and its own record of the burst is dropped. The other records are matched as usual.
 
 The demodulation chain of one context (``cbd_model_demod.c``) has an interface of its own. The curve runs and the back-end unit testbench use it without the scanner and the allocator.
 
@@ -221,6 +223,12 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-slip-record``
      - four bursts of 300 data symbols whose carrier steps by 180 degrees at data symbol 100 (BPSK, 4,800 baud), 90 degrees at data symbol 120 (QPSK, 4,800 baud), 180 degrees at data symbol 60 (OQPSK, 4,800 baud) and 180 degrees after pilot symbol 3 (BPSK, 2,400 baud), and one clean BPSK burst
      - LOST with 256 data symbols and the slip field at 1 for each stepped burst, the data before the step equal to the transmitted bits, the clean burst OK with the slip field at 0, ``CNT_SLIP`` equal to the four records with the field set, records word for word
+   * - ``test-top-overrun`` (known issue)
+     - 32 BPSK bursts at 2,400 baud 2 kHz apart at 200 cycles per sample, with ``GUARD`` at 4,000 so that each context starts near its abort point, then a stretch of 8,704 samples in consecutive cycles with the scanner stopped, while two BPSK, two QPSK and two OQPSK bursts at 4,800 baud are past their UW and two BPSK bursts at 2,400 baud are in their preamble, then one OQPSK burst after the scanner has learned again
+     - every OVERRUN record as described under Reference model, every other record word for word, one record per carrier, ``CNT_REC_OVR`` equal to the OVERRUN records sent, the overrun interrupt held while masked, raised when unmasked and cleared, every burst of the stretch ended as OVERRUN (the six locked ones with their data symbols so far equal to the transmitted bits, the other two without UW lock), as many aborts through the front as the scheduler issued, at least one void job and one lapped read, the burst after the stretch OK. In the coverage build, with its error limit raised, it hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``. 6.0 million cycles, 41 s wall and 84 s of CPU with the compile on the loaded machine
+   * - ``test-top-reset-overrun``
+     - the eight bursts of the stretch twice: a reset 8,448 samples into the stretch, before any record has left, and a reset while the fifth OVERRUN record waits on a stalled sink after the first four have raised the unmasked overrun interrupt, each followed by a QPSK burst at 4,800 baud
+     - a sample accepted, an APB write set up and ``m_axis_tready_i`` high in the first cycle after each reset, every register at its reset value after the first, the four OVERRUN records sent before the second reset as under Reference model, the records after each reset word for word and equal to the transmitted bits. In the coverage build it hits the six cover points of ``test-top-overrun``, ``reset_in_traffic_c``, ``sample_after_reset_c`` and ``apb_setup_after_reset_c``. 5.8 million cycles, 32 s wall and 57 s of CPU with the compile
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)
@@ -496,6 +504,8 @@ Four units are below 90% of branches (``cbd_divider``, ``cbd_regs``, ``cbd_sched
 - saturation limits of the timing loop in ``cbd_timing``,
 - rare events that no top-level test reaches, such as an abort and an OVERRUN record, a lapped ring read, an ignored detection and a full tone table, which are also the cover points not hit.
 
+These figures were taken before ``test-top-reset-overrun`` and ``test-top-overrun`` were added. A single coverage run of ``test-top-reset-overrun`` (``build/coverage/reset-overrun.dat``, 257 s of CPU) hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``, and the reset points. ``test-top-overrun`` is a known issue, so the coverage set leaves it out. In the coverage build it stops at the error limit of 200 on the block's assertion ``pipeline_closed_idle_a``. With the limit raised it runs to its end with 1,268 such errors and hits the same six points. In the coverage build the valid/ready hold assertions of the scheduler, front, back, frame sync and record unit also fail at the resets of ``test-top-reset-traffic`` (4 errors) and ``test-top-reset-overrun`` (10 errors), which the simulator runs of the same tests do not report. Such a run still exits with zero and counts as passed, because it stays below the error limit.
+
 The last quadrant rotation of ``cbd_esn0`` (lines 194 to 196) and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed as well and have not been reviewed against the RTL yet.
 
 ``test-top-random-start`` is left out, because Verilator draws random initial values for the testbench's variables as well as for the block's, and that is not the test. The builds without QPSK or Es/N0 and the runs on the SRAM macro models are not the default build and are not run here.
@@ -523,7 +533,7 @@ The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.
    * - ``ring_both_clients_c``
      - both clients waiting for the read port
    * - ``ring_lapped_read_c``
-     - a lapped read
+     - a lapped read (``test-top-overrun``, ``test-top-reset-overrun``)
    * - ``scanner_late_frame_c``
      - a late scanner frame
    * - ``alloc_detection_c``, ``alloc_merge_c``, ``alloc_drop_c``, ``alloc_ignored_c``, ``alloc_out_of_band_c``, ``alloc_expired_c``, ``alloc_tone_full_c``, ``alloc_release_c``
@@ -531,7 +541,7 @@ The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.
    * - ``alloc_all_busy_c``
      - every context owned (33rd burst)
    * - ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``
-     - an abort issued and passed through the front, a void job
+     - an abort issued and passed through the front, a void job (``test-top-overrun``, ``test-top-reset-overrun``)
    * - ``record_ok_c``, ``record_lost_c``, ``record_no_uw_c``, ``record_overrun_c``, ``record_slip_c``
      - every record status, and a record with a slip
    * - ``finish_bpsk_2400_c`` to ``finish_oqpsk_4800_c``

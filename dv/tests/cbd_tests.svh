@@ -97,6 +97,7 @@ endtask
 `include "cbd_test_tone_full.svh"
 `include "cbd_test_interrupts.svh"
 `include "cbd_test_slip_record.svh"
+`include "cbd_test_overrun.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -139,6 +140,8 @@ task automatic run_test(string name);
     "interrupts": fork test_interrupts(seed_name); join
     "slip_record": fork test_slip_record(seed_name); join
     "reset_tone_full": fork test_reset_tone_full(seed_name); join
+    "overrun": fork test_overrun(seed_name); join
+    "reset_overrun": fork test_reset_overrun(seed_name); join
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
