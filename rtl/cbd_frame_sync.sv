@@ -651,21 +651,23 @@ module cbd_frame_sync #(
       end
 
       // The token is retired as the store ends and the finish can go in that same cycle at the
-      // earliest, so the record unit never releases a context with a token in flight
+      // earliest, so the record unit never releases a context with a token in flight. The
+      // finishing pulse goes with that retire, because a later one would leave the context
+      // eligible for a new job between the two.
       StStore: begin
         step_d = step_q + 1'b1;
         if (step_q == (WordIdxW + 1)'(Words - 1)) begin
-          step_d   = '0;
-          state_d  = end_pending_q ? StFinish : StIdle;
-          retire_d = retire_pending_q;
-          init_d   = init_pending_q;
+          step_d      = '0;
+          state_d     = end_pending_q ? StFinish : StIdle;
+          retire_d    = retire_pending_q;
+          finishing_d = end_pending_q;
+          init_d      = init_pending_q;
         end
       end
 
       StFinish: begin
         if (finish_ready_i) begin
-          finishing_d = 1'b1;
-          state_d     = StIdle;
+          state_d = StIdle;
         end
       end
 
@@ -874,6 +876,10 @@ module cbd_frame_sync #(
   retire_before_finish_a :
   assert property (finish_valid_o && finish_ready_i |-> retire_o || retire_sent_q)
   else $error("cbd_frame_sync: finish of context %0d ahead of its retire", ctx_q);
+
+  finishing_with_retire_a :
+  assert property (finishing_o |-> retire_o && finish_valid_o)
+  else $error("cbd_frame_sync: finishing pulse of context %0d without its retire", ctx_q);
 
   pilot_due_after_block_a :
   assert property (state_q == StSymbol && st_q.pilot_due |-> st_q.locked && !st_q.in_pilot)

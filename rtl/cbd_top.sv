@@ -531,6 +531,10 @@ module cbd_top #(
   assert property (disable iff (!rst_n) release_valid |-> alloc_busy[release_ctx])
   else $error("cbd_top: release of a context that is not busy");
 
+  release_none_in_flight_a :
+  assert property (disable iff (!rst_n) release_valid |-> !sched_in_flight[release_ctx])
+  else $error("cbd_top: release of context %0d with a token in flight", release_ctx);
+
   // DOMAIN CHECKS
 
   pipeline_closed_idle_a :
