@@ -272,6 +272,7 @@ module tb_cbd_scheduler;
   int unsigned void_jobs_seen = 0;
   int hold_init_ctx = -1;  // frame sync holds the retire of this context's init
   bit init_held = 1'b0;
+  int end_with_retire_ctx = -1;  // finishing pulse in the cycle of the last retire
 
   // Record statuses in the order the records were sent
   typedef struct {
@@ -354,7 +355,7 @@ module tb_cbd_scheduler;
           schedule_retire(ctx, delay);
           // Frame sync ends the burst as OK after its planned jobs, at or before the retire.
           if (jobs_done[ctx] == planned_jobs[ctx]) begin
-            schedule_finishing(ctx, $urandom_range(delay));
+            schedule_finishing(ctx, ctx == end_with_retire_ctx ? delay : $urandom_range(delay));
             finish_burst(ctx, StatusOk);
           end
         end
@@ -431,6 +432,8 @@ module tb_cbd_scheduler;
   int watch_ctx = -1;
   longint unsigned watch_lag = 0;
   bit watch_seen = 1'b0;
+  bit end_retire_seen = 1'b0;  // last retire of end_with_retire_ctx came with its finishing
+  bit end_retire_ready = 1'b0;  // and the next job's samples were written
 
   function automatic bit samples_ready(int c);
     return write_count >= model[c].start + JobSamples * (model[c].jobs + 1);
@@ -591,6 +594,10 @@ module tb_cbd_scheduler;
         int c;
         c = retire_ctx;
         check(model[c].in_flight, $sformatf("test retires ctx %0d with nothing in flight", c));
+        if (c == end_with_retire_ctx && finishing && finishing_ctx == retire_ctx) begin
+          end_retire_seen  = 1'b1;
+          end_retire_ready = samples_ready(c);
+        end
         if (model[c].job_in_flight && !samples_ready(c) && !model[c].live) begin
           model[c].live = 1'b1;
           model[c].catchup = 32'(write_count - model[c].init_count);
@@ -803,6 +810,20 @@ module tb_cbd_scheduler;
     check(void_jobs_seen > voids_before, "the victim job was not voided");
     check(last_status(22) == StatusOverrun, "victim burst did not end with OVERRUN");
     check(records.size() == records_before + 3, "one record per burst expected");
+
+    // A backlogged burst whose finishing pulse comes with its last retire gets no job after
+    // it, although the next job's samples are written.
+    write_period = 100;
+    end_with_retire_ctx = 9;
+    open_context(9, 3000, 4);
+    opened++;
+    wait_quiet(100000);
+    check(end_retire_seen && end_retire_ready,
+          "ctx 9 did not end with its finishing pulse on a retire with samples ready");
+    check(model[9].jobs == 4 && jobs_done[9] == 4 && last_status(9) == StatusOk, $sformatf(
+          "ctx 9 ran %0d jobs with 4 planned", model[9].jobs));
+    end_with_retire_ctx = -1;
+    repeat (300) @(posedge clk);
 
     // Random traffic: bursts come and go at changing input rates, with back-pressure.
     for (int round = 0; round < 12; round++) begin
