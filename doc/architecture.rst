@@ -267,7 +267,7 @@ idle control, pipeline units   gated clock                 1 bit               c
 units, registers               counter and irq events      bits                pulses
 =============================  ==========================  ==================  ===========================================
 
-Every beat from the front and from the back carries its job's token and names its context in ``tok.ctx``. Frame sync retires a context's token no later than it passes that context's finish to the record unit, so a context is never released with a token in flight. Frame sync sends a finishing pulse to the scheduler for every finish it sends, OVERRUN included. The front fetches a job's 64 samples into a job buffer before it mixes any of them, so it knows whether the job is void when it passes the job token on. A void job's token carries ``void_job`` and no data beats. Every token (init, job, abort) is retired by frame sync once it has been handled, and the scheduler keeps at most one token per context in flight, including init and abort tokens.
+Every beat from the front and from the back carries its job's token and names its context in ``tok.ctx``. Frame sync retires a context's token no later than it passes that context's finish to the record unit. For every finish it sends, OVERRUN included, frame sync sends a finishing pulse to the scheduler in the cycle of the retire that ends the burst. A finishing pulse after that retire would leave the context eligible in between, and a loaded context would get one more job, which could still be in flight when the record unit releases the context. A context is therefore never released with a token in flight (``release_none_in_flight_a`` in ``cbd_top``). The front fetches a job's 64 samples into a job buffer before it mixes any of them, so it knows whether the job is void when it passes the job token on. A void job's token carries ``void_job`` and no data beats. Every token (init, job, abort) is retired by frame sync once it has been handled, and the scheduler keeps at most one token per context in flight, including init and abort tokens.
 
 Front
 -----
@@ -828,7 +828,7 @@ Special cases
 ~~~~~~~~~~~~~
 
 - **Init token as a domain closes.** No domain has a closing state. Its enable is evaluated in every cycle from that cycle's signals. If the last busy context is released at edge n, ``|busy_q`` is low from cycle n + 1. An init token whose valid is high in cycle n + 1 opens ``sched`` in that cycle, and edge n + 1 takes it, as it would without gating. The front opens in the next cycle from ``job_valid``.
-- **Release while a record is sent.** The record unit stays open while ``m_axis_tvalid_o`` is high, also under back-pressure. ``last_word`` opens ``alloc`` in every cycle in which the last word is offered, so the release and its sample count are taken in the cycle the word is accepted. ``sched`` is open because the context is still busy in that cycle. From the next cycle the context is idle, and ``record`` stays open only if another finish is queued. A frame sync retire or finishing pulse that arrives after a release still opens ``sched``, because both pulses are in its enable.
+- **Release while a record is sent.** The record unit stays open while ``m_axis_tvalid_o`` is high, also under back-pressure. ``last_word`` opens ``alloc`` in every cycle in which the last word is offered, so the release and its sample count are taken in the cycle the word is accepted. ``sched`` is open because the context is still busy in that cycle. From the next cycle the context is idle, and ``record`` stays open only if another finish is queued. The retire and the finishing pulse of a context come no later than its finish, so neither follows its release.
 - **Event as its sender goes idle.** When the last peak of a frame confirms a tone with no free context, ``events_q.drop`` is set at the edge that returns the allocator to ``StIdle``. ``events_q != 0`` keeps ``alloc`` open for the next edge, which clears it, so ``CNT_DROP`` counts the drop once.
 - **Reset in the middle.** Every flop that feeds an enable has an asynchronous reset, so all enables fall as soon as ``rst_n`` falls, without a clock, and all domains and banks close. If ``rst_n`` falls within the setup and hold window of a gate's latch next to a rising edge, the gated clock can carry a runt pulse while the macro enables, write enables and addresses are themselves falling to their reset values. A macro can then write any word with any data, and a flop without reset can take any value. Flops with a reset are held in it. No result depends on those values, because RAM contents are not kept across reset (see the reset rule of ``interface.rst``) and every unit clears the context state it needs at the init token. After reset the domains stay closed until their first work arrives.
 

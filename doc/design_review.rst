@@ -218,6 +218,12 @@ Faults found during design
      - Registered lag compares that stay exact to the cycle, a one-cycle issue stage, the job start formed from kept low bits, and pipeline stages in the loops, the Es/N0 engine, the front lane and the matched filter, each bit-exact with the model.
      - ``make synth``, ``test-scheduler``, ``formal-scheduler``, ``test-back-*``, ``test-top-*``. Some paths still fail in the netlist as written (known issues).
      - in part
+   * - D18
+     - Frame sync retired the token that ended a burst as its store ended, and sent the finishing pulse one cycle after the record unit took the finish, or later while the record queue refused it. In between the scheduler saw the context busy, with nothing in flight and not finishing, and a context with its next job written got one more job. In ``test-top-tone-full-alloc`` context 31 retired its last job and passed its NO_UW finish at cycle 3,266,537, was granted a job at 3,266,538 as its finishing pulse arrived, and was released at 3,266,551 with that job in the issue stage and a job of context 28, released earlier in the same way, still offered to the front. Context 31 was the last busy context, so the scheduler's domain closed with a token offered, which the front took again on every cycle. The specification allowed this order, because it bound only the retire to the finish.
+     - high
+     - The finishing pulse goes with the retire that ends the burst. The specification says so, frame sync checks it (``finishing_with_retire_a``), and ``cbd_top`` checks that no context is released with a token in flight (``release_none_in_flight_a``).
+     - ``test-top-tone-full-alloc``, ``test-scheduler`` (a backlogged burst whose finishing pulse comes with its last retire)
+     - yes
 
 Review of the loop changes
 --------------------------
