@@ -144,7 +144,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - every register, reset values, PSLVERR cases, W1C, counters and saturation, shadow and commit, tick snapshot, first cycle after reset, C header
      - every PSLVERR case, build without QPSK, every bank gate open with the hold checks
    * - ``test-scheduler``
-     - one token in flight, round-robin, token order, issue stage, lapped fetch at an accelerated rate, catch-up, clock gating, the proof properties as assertions
+     - one token in flight, round-robin, token order, issue stage, lapped fetch at an accelerated rate, catch-up, clock gating, a backlogged burst whose finishing pulse comes with its last retire and gets no job after it, the proof properties as assertions
      - void job, abort
    * - ``test-front``, ``test-front-macros``, ``test-front-model``
      - DDS, mixer and decimator against the spec's formulas and bit for bit against the model, frequency update at the job boundary, init clearing state
@@ -209,9 +209,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-tone-full``
      - 52 steady tones four bins apart across one enabled segment with allocation disabled, then a BPSK burst at 4,800 baud on the frequency of a former tone once its entry has aged out
      - at least 48 ignored tones and a tone-full count above zero, both equal to the model, no detection and no interrupt bit, no tone-full event during the burst, its record word for word
-   * - ``test-top-tone-full-alloc`` (known issue)
+   * - ``test-top-tone-full-alloc``
      - the 52 tones with allocation enabled at 416 cycles per sample, then a BPSK burst at 4,800 baud once the entries have aged out
-     - 32 detections more than drops and at least one drop, tone-full events, 32 NO_UW records word for word, the drop bit and ``irq_o``, the later record word for word, and the block's own assertions, which fail from the cycle after the last release
+     - 32 detections more than drops and at least one drop, tone-full events, 32 NO_UW records word for word, the drop bit and ``irq_o``, the later record word for word, and the block's own assertions, with every context released after its last token has retired
    * - ``test-top-reset-tone-full``
      - the tones of ``test-top-tone-full`` and a reset while the table is full, with a sample, an ``IRQ_MASK`` write set up and ``m_axis_tready_i`` high in the first cycle after it, then 44 tones and a burst on a former tone
      - counters zero after the reset, no tone-full event with the 44 tones, which a table left full would refuse, the record word for word
@@ -256,9 +256,9 @@ We timed the tests of late frames, the tone table, the interrupts and the slip f
      - 16 s to 22 s
      - 16 s to 18 s
    * - ``test-top-tone-full-alloc``
-     - ends at the 200th error of the block's assertions
-     - 58 s
-     - 43 s
+     - 7,003,902
+     - 45 s
+     - 65 s with the compile
    * - ``test-top-reset-tone-full``
      - 1,046,232
      - 19 s to 26 s
@@ -543,7 +543,7 @@ The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.
    * - ``irq_clear_at_record_c``, ``irq_clear_at_record_event_c``
      - a W1C of the record bit in the cycle its last word is accepted at the ports, and in the cycle of the block's record event (``test-top-interrupts``)
 
-The figures and the list of points not hit above come from a run of the whole target before the tests of late frames, the tone table, the interrupts and the slip field were added, and the whole target has not been run since. Each of those tests passed in the coverage build on its own (``make build/coverage/<test>.dat``), and together they hit these points: ``scanner_late_frame_c`` and ``irq_scan_late_c`` (``test-top-late-frames``), ``alloc_tone_full_c`` and ``alloc_ignored_c`` (``test-top-tone-full``, ``test-top-reset-tone-full``), ``record_slip_c`` (``test-top-slip-record``), and ``irq_drop_c``, ``irq_record_c``, ``irq_clear_at_record_c`` and ``irq_clear_at_record_event_c`` (``test-top-interrupts``). ``test-top-tone-full-alloc`` is a known issue and is not in the coverage runs. In the coverage build ``test-top-interrupts`` took 473 CPU seconds, as long as ``test-top-drop``, so it starts with the long runs.
+The figures and the list of points not hit above come from a run of the whole target before the tests of late frames, the tone table, the interrupts and the slip field were added, and the whole target has not been run since. Each of those tests passed in the coverage build on its own (``make build/coverage/<test>.dat``), and together they hit these points: ``scanner_late_frame_c`` and ``irq_scan_late_c`` (``test-top-late-frames``), ``alloc_tone_full_c`` and ``alloc_ignored_c`` (``test-top-tone-full``, ``test-top-reset-tone-full``), ``record_slip_c`` (``test-top-slip-record``), and ``irq_drop_c``, ``irq_record_c``, ``irq_clear_at_record_c`` and ``irq_clear_at_record_event_c`` (``test-top-interrupts``). ``test-top-tone-full-alloc`` joined the coverage runs when its fault was fixed (D18 in ``doc/design_review.rst``), and it has not been run in the coverage build. In the coverage build ``test-top-interrupts`` took 473 CPU seconds, as long as ``test-top-drop``, so it starts with the long runs.
 
 Invariants
 ----------

@@ -114,7 +114,6 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - Power is read from RTL activity mapped onto the netlist before layout. OpenSTA propagates the logic activity without glitches, gated clock nets are given a 0.2 ns transition, and the SRAM macros' read data carry no activity.
 - The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one.
 - Flop RAM rows are gated only in arrays of 4,096 bits or less, and the bank hold checks are compiled only in the runs with the gates forced open (`test-top-banks-open-*`). The proofs use a clock gate that passes every edge, so they cover the hold multiplexers but not the gate enables. The cover points of the gating in `cbd_top` are counted only in the coverage build.
-- `test-top-tone-full-alloc` fails. When the last busy context is released, a job token is still offered to the front. From the next cycle the block's own assertions report a pipeline domain open with no context busy (`pipeline_closed_idle_a`) and a job token offered with its sender or receiver closed (`job_clocked_a`) in every cycle, and a later burst adds scheduler assertions on that context (a retire before its token left, a token changed while waiting for ready). The test sends 52 CW tones with allocation enabled at 416 cycles per sample, so 32 contexts end as NO_UW. Probes outside the suite gave the same with 32 CW tones at 416 cycles per sample and with 4 at 64, the guaranteed rates of those loads, and not with 32 at 833, 8 at 416, or one at 64 or 416. In a run without the error limit the records and counters matched the model and a later burst was decoded.
 - The model does not skip late frames, so `test-top-late-frames` checks the late-frame count against a bound and the new learning period through `STATUS`, and then stops and starts the scanner on both sides before its burst. That burst is therefore detected on a floor learnt after the restart, not on the floor the block learnt by itself after the late frames, which no test compares with the model.
 - The allocator takes a frame's settings when it handles that frame's marker. That is the snapshot of the frame's tick only at or below the guaranteed scanner rate.
 - The record unit's proof is bounded to 24 cycles, not inductive. `test-scheduler` never reaches the one-cycle early-abort window, so that assertion is covered by the proof only. The allocator's cover run holds its settings fixed and places peaks on three tones.
