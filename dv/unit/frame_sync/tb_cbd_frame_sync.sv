@@ -9,6 +9,7 @@ module tb_cbd_frame_sync;
   localparam cfg_t Cfg = DefaultCfg;
   localparam realtime ClockPeriod = 15.625ns;
   localparam int unsigned WatchdogCycles = 600000;
+  localparam int unsigned MaxErrors = 20;  // ahead of the simulator's own limit of 200
   localparam int unsigned JobBudget = 688;  // pipeline cycles per job at 4,800 baud
   localparam int Amplitude = 4096;
   localparam int Diagonal = 2896;  // 4096 / sqrt(2)
@@ -78,6 +79,7 @@ module tb_cbd_frame_sync;
     if (!ok) begin
       errors++;
       $error("tb_cbd_frame_sync: %s", what);
+      if (errors >= MaxErrors) $fatal(1, "tb_cbd_frame_sync: too many failed checks");
     end
   endfunction
 

@@ -11,6 +11,7 @@ module tb_cbd_record_out;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int NumContexts = Cfg.num_contexts;
   localparam int RandomLifetimes = 160;
+  localparam int unsigned MaxErrors = 20;  // ahead of the simulator's own limit of 200
 
   // CLOCK, RESET AND DUT
 
@@ -76,6 +77,7 @@ module tb_cbd_record_out;
     if (!ok) begin
       errors++;
       $error("tb_cbd_record_out: %s", what);
+      if (errors >= MaxErrors) $fatal(1, "tb_cbd_record_out: too many failed checks");
     end
   endfunction
 
