@@ -15,8 +15,6 @@ TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burs
 	backpressure oqpsk-timing drop nominal capacity capacity-close adjacent-bins ring-wrap band-edge \
 	stop-early stall-ring reset-idle wake reset-traffic x-start slip
 TB_TESTS += half-symbol
-TB_TESTS += late-frames tone-full interrupts slip-record reset-tone-full
-TB_TESTS += half-symbol
 TB_TESTS += late-frames tone-full interrupts slip-record reset-tone-full tone-full-alloc
 TB_TESTS += reset-overrun
 
