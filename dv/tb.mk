@@ -200,9 +200,13 @@ $(COVERAGE_OUT)/unmeasured.tsv: $(COVERAGE_BUILD)/V$(TB_TOP) scripts/coverage_un
 
 COVERAGE_DATA := $(addprefix $(COVERAGE_OUT)/,$(addsuffix .dat,$(COVERAGE_TESTS)))
 
+# Cover points that may stay unhit, each with its reason or the test that is to hit it
+COVERAGE_UNHIT := dv/coverage_unhit.tsv
+
 .PHONY: coverage
 coverage: $(COVERAGE_DATA) $(COVERAGE_OUT)/unmeasured.tsv
 	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_DATA)
 	$(PYTHON) scripts/coverage_summary.py $(COVERAGE_OUT)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
-		--cover dv/tb/cbd_tb_cover.sv --minimum $(COVERAGE_MINIMUM) --unmeasured $(COVERAGE_OUT)/unmeasured.tsv \
+		--cover dv/tb/cbd_tb_cover.sv --unhit $(COVERAGE_UNHIT) --tests "$(addprefix test-top-,$(COVERAGE_TESTS))" \
+		--minimum $(COVERAGE_MINIMUM) --unmeasured $(COVERAGE_OUT)/unmeasured.tsv \
 		--uncovered $(COVERAGE_OUT)/uncovered.txt | tee $(COVERAGE_OUT)/summary.txt

@@ -84,6 +84,38 @@ def read_unmeasured(path):
     return keys
 
 
+# COVER POINTS LEFT UNHIT
+
+# A cover point may stay unhit only with a line in this list: "unreachable" with the reason no
+# input reaches it, "awaited" with the top-level test that is to hit it, or "untested" with the
+# input that would reach it.
+STATES = ("unreachable", "awaited", "untested")
+AWAITED_TEST = re.compile(r"^test-top-[a-z0-9-]+$")
+
+
+def read_unhit(path, named):
+    if not Path(path).is_file():
+        sys.exit(f"coverage: no list of unhit cover points at {path}")
+    listed = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = line.split("\t")
+        if len(parts) != 3 or not parts[2].strip():
+            sys.exit(f"coverage: {path}:{number}: want point, state and reason or test")
+        point, state, detail = parts
+        if state not in STATES:
+            sys.exit(f"coverage: {path}:{number}: state '{state}' is not one of {', '.join(STATES)}")
+        if state == "awaited" and not AWAITED_TEST.match(detail):
+            sys.exit(f"coverage: {path}:{number}: '{detail}' is not a top-level test target")
+        if point not in named:
+            sys.exit(f"coverage: {path}:{number}: no cover point {point}")
+        if point in listed:
+            sys.exit(f"coverage: {path}:{number}: {point} is listed twice")
+        listed[point] = (state, detail)
+    return listed
+
+
 # UNCOVERED POINTS
 
 def write_uncovered(path, lines, branches):
@@ -108,6 +140,8 @@ def main():
     parser.add_argument("data", help="merged Verilator coverage file")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover", required=True, help="source of the cover properties")
+    parser.add_argument("--unhit", required=True, help="cover points that may stay unhit, with their reason")
+    parser.add_argument("--tests", required=True, help="top-level test targets of the coverage runs")
     parser.add_argument("--minimum", type=float, required=True, help="percent of lines and of branches")
     parser.add_argument("--prefix", default="rtl/", help="sources that count")
     parser.add_argument("--uncovered", help="file to list every line and branch that no test reached")
@@ -209,20 +243,42 @@ def main():
     named = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", Path(args.cover).read_text(), re.M)
     if not named:
         failed.append(f"no cover property in {args.cover}")
+    unhit = read_unhit(args.unhit, named)
+    tests = set(args.tests.split())
     print()
     hit = [name for name in named if covers.get(name, 0) > 0]
     for name in named:
+        state, detail = unhit.get(name, ("", ""))
         if name not in covers:
             failed.append(f"cover point {name} missing from {args.data}")
             print(f"cover {name:32s} missing")
+            continue
+        if covers[name]:
+            note = ""
+            if state:
+                failed.append(f"cover point {name} is hit but listed as {state} in {args.unhit}")
+                note = f" (listed as {state})"
+            print(f"cover {name:32s} {'hit':8s} {covers[name]}{note}")
+            continue
+        if not state:
+            failed.append(f"cover point {name} not hit")
+            print(f"cover {name:32s} not hit")
+        elif state == "awaited" and detail in tests:
+            failed.append(f"cover point {name} not hit by {detail}")
+            print(f"cover {name:32s} not hit, {detail} ran")
+        elif state == "awaited":
+            print(f"cover {name:32s} not hit, awaits {detail}")
         else:
-            print(f"cover {name:32s} {'hit' if covers[name] else 'not hit':8s} {covers[name]}")
-    print(f"cover points: {len(hit)} of {len(named)} hit")
+            print(f"cover {name:32s} not hit, {state}")
+    states = collections.Counter(state for state, _ in unhit.values())
+    print(f"cover points: {len(hit)} of {len(named)} hit, " +
+          ", ".join(f"{states[state]} {state}" for state in STATES))
 
     if failed:
         print("\ncoverage: FAILED: " + "; ".join(failed))
         return 1
-    print(f"\ncoverage: passed, lines and branches at or above {args.minimum:g}%")
+    print(f"\ncoverage: passed, lines and branches at or above {args.minimum:g}%, "
+          f"every cover point hit or listed in {args.unhit}")
     return 0
 
 
