@@ -203,7 +203,11 @@ COVERAGE_DATA := $(addprefix $(COVERAGE_OUT)/,$(addsuffix .dat,$(COVERAGE_TESTS)
 # Cover points that may stay unhit, each with its reason or the test that is to hit it
 COVERAGE_UNHIT := dv/coverage_unhit.tsv
 
-.PHONY: coverage
+# make runs the goals of one call in order and starts the runs of a model built during the call only
+# after every other goal has its jobs out, so .ci/run builds the model in a call of its own
+.PHONY: coverage coverage-model
+coverage-model: $(COVERAGE_BUILD)/V$(TB_TOP)
+
 coverage: $(COVERAGE_DATA) $(COVERAGE_OUT)/unmeasured.tsv
 	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_DATA)
 	$(PYTHON) scripts/coverage_summary.py $(COVERAGE_OUT)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
