@@ -162,7 +162,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - top level against the model: each mode and rate, moderate Eb/N0 with offsets, LOST, NO_UW, back-pressure, registers, reset in traffic, register writes in flight, long burst, drops, noise with bursts, 32 bursts at the nominal rate
      - records word for word, counters and invariants at quiescence, catch-up within 3,072 samples at the nominal rate, every control output known in every cycle out of reset
    * - ``test-top-drop``
-     - 33 carriers at 2,400 baud, the last confirmed with every context owned
+     - 33 carriers at 2,400 baud, the last confirmed with every context owned, at 416 cycles per sample from the first burst on
      - one drop and the drop interrupt, 33 detections, no record of the dropped carrier although it is still seen after the first release
    * - ``test-top-adjacent-bins``
      - two BPSK bursts 300 Hz apart, then two 600 Hz apart, each pair starting within one 128-sample hop
@@ -215,6 +215,8 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``coverage``
      - every top-level test of the default build except ``test-top-random-start``, in a Verilator build with line and branch coverage and the cover points below
      - 90% of RTL lines and of RTL branches, every cover point reported as hit or not hit
+
+Most top-level tests send a sample every 64 cycles, the scanner rate. ``test-top-capacity``, ``test-top-capacity-close`` and ``test-top-nominal`` send the bursts at the nominal 833 cycles per sample, where the catch-up bound applies, and ``test-top-drop`` and the stall of ``test-top-stall-ring`` at 416, the spacing of 32 demodulating contexts. In ``test-top-capacity-close``, ``test-top-nominal`` and ``test-top-drop`` the first 3,000 samples, noise only while the scanner learns its floor, come at 64 cycles per sample, and the spacing changes at the start sample of the first burst. No context is allocated before then, and the scanner is sample-exact at 64 cycles, so the records, their catch-up and every check are those of a run at one spacing throughout. With the change the three tests kept their record digests and worst catch-up, and took 8,527,209, 9,118,663 and 8,800,974 cycles instead of 10,833,440, 11,424,894 and 9,856,622. ``test-top-capacity`` keeps the nominal spacing from its first sample, because the power flow reads its noise before the first burst at that spacing.
 
 Formal proofs
 -------------

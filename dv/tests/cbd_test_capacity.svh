@@ -3,8 +3,10 @@ function automatic real hz_distance(real a, real b);
 endfunction
 
 // Thirty-two overlapping 4,800-baud bursts at the nominal spacing, starting within the given
-// number of frames: every one is demodulated without overrun and catches up within 40 ms
-task automatic test_capacity(string seed_name, int unsigned spread_frames);
+// number of frames: every one is demodulated without overrun and catches up within 40 ms. With
+// fast_learning the noise before the first burst comes at the scanner rate. The power flow reads
+// that noise at the nominal spacing from the run with six frames, so that run keeps it.
+task automatic test_capacity(string seed_name, int unsigned spread_frames, bit fast_learning = 1'b0);
   localparam int Bursts = 32;
   localparam int Payload = 256;
   localparam real LowHz = -14000.0;
@@ -21,7 +23,7 @@ task automatic test_capacity(string seed_name, int unsigned spread_frames);
   int record_count[Bursts];
   logic [31:0] value;
 
-  set_spacing(NominalSpacing);
+  set_spacing(fast_learning ? ScannerSpacing : NominalSpacing);
   begin_test(seed_name, 40.0, 16_000 * longint'(NominalSpacing) + 8_000_000);
   for (int n = 0; n < 4; n++) begin
     set_segment(n, SegmentLowHz + SegmentHz * n, SegmentLowHz + SegmentHz * (n + 1) - 1.0, mode[n],
@@ -65,6 +67,8 @@ task automatic test_capacity(string seed_name, int unsigned spread_frames);
             0.0, 360.0)
     );
   end
+  wait_samples(FirstStart);
+  set_spacing(NominalSpacing);
   wait_samples(latest_burst_end() + 3000);
   quiesce();
 

@@ -4,7 +4,7 @@ task automatic test_drop(string seed_name);
   logic [31:0] value;
   int late;
 
-  set_spacing(416);
+  set_spacing(ScannerSpacing);
   begin_test(seed_name, 60.0, 26_000 * 416 * 2 + 12_000_000);
   set_segment(0, -37000.0, 37000.0, 0, 2400, 256);
   commit_segments();
@@ -34,6 +34,10 @@ task automatic test_drop(string seed_name);
     );
     if (k == 32) late = b;
   end
+
+  // Learning at the scanner rate, then the spacing of 32 busy contexts from the first burst on
+  wait_samples(3000);
+  set_spacing(416);
   wait_samples(latest_burst_end() + 3000);
   quiesce(8_000_000);
 

@@ -115,7 +115,7 @@ task automatic run_test(string name);
     "nominal": fork test_nominal(seed_name); join
     "oqpsk_timing": fork test_oqpsk_timing(seed_name); join
     "capacity": fork test_capacity(seed_name, 6); join
-    "capacity_close": fork test_capacity(seed_name, 3); join
+    "capacity_close": fork test_capacity(seed_name, 3, 1'b1); join
     "adjacent_bins": fork test_adjacent_bins(seed_name); join
     "ring_wrap": fork test_ring_wrap(seed_name); join
     "band_edge": fork test_band_edge(seed_name); join
