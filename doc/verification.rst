@@ -312,7 +312,7 @@ In the m16 proof both sides start from their own reset state, and the allocator 
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench in Verilator with line and branch coverage and runs each top-level test of the default build as a make job of its own, so ``make -j`` runs them side by side. A run counts only when it exits with zero and prints the testbench's PASSED line, and a failed run fails the target. The runs are merged, and ``scripts/coverage_summary.py`` gives lines and branches of every RTL file and in total. The target fails below 90% of lines or of branches, on a coverage file line it does not parse, and when a cover point of ``dv/tb/cbd_tb_cover.sv`` is missing from the merged data. A line counts as hit when any block that holds it ran, over all instances of its module.
+``make coverage`` builds the top-level testbench in Verilator with line and branch coverage and runs each top-level test of the default build as a make job of its own, so ``make -j`` runs them side by side. A run counts only when it exits with zero and prints the testbench's PASSED line, and a failed run fails the target. The runs are merged, and ``scripts/coverage_summary.py`` gives lines and branches of every RTL file and in total. The target fails below 90% of lines or of branches, on a coverage file line it does not parse, when a cover point of ``dv/tb/cbd_tb_cover.sv`` is missing from the merged data, and when a cover point is not hit and not listed in ``dv/coverage_unhit.tsv`` (below). A line counts as hit when any block that holds it ran, over all instances of its module.
 
 Verilator inlines every task into the process that calls it. With every test inlined into the one process of ``run_test``, that process became a single C++ function of about 270,000 lines in a 21 MB file, and GCC had not compiled it after 30 CPU minutes even without optimization. ``run_test`` therefore starts each test in a fork of its own, which Verilator emits as a function of its own, and the largest function now has about 29,000 lines. The files that hold only test processes are compiled without optimization, and so is the start-up code. Both run seldom and take most of the compile time. The rest of the model is compiled with ``-O2``. The files without optimization do not read the precompiled header, because GCC refuses a header compiled at another level. The testbench's own files carry no coverage points (``dv/tb/cbd_tb_coverage.vlt``), so only the block and the cover points are counted. In Verilator the testbench starts the reset synchronizer at one. With a two-state start at zero its output never fell, and flops behind closed clock gates, which see no clock edge during reset, kept zero instead of their reset values.
 
@@ -436,7 +436,7 @@ Over the 26 top-level tests of the default build ``make coverage`` gives the fig
      - 1170 of 1192 (98.2%)
      - 952 of 996 (95.6%)
 
-Four units are below 90% of branches (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler`` and ``cbd_ram_row``), and the totals are above it. 15 of the 40 cover points are not hit. From their source lines alone, most missed branches are of three kinds:
+Four units are below 90% of branches (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler`` and ``cbd_ram_row``), and the totals are above it. 15 of the 40 cover points were not hit by these 26 tests. From their source lines alone, most missed branches are of three kinds:
 
 - the hold arm of a register bank behind its own clock gate (``ctrl_q`` in ``cbd_regs`` is one), which runs only when the gate passes an edge without a write, for example with ``gate_test_en`` in the ``-open`` runs that the coverage set does not hold yet,
 - saturation limits of the timing loop in ``cbd_timing``,
@@ -448,7 +448,49 @@ The last quadrant rotation of ``cbd_esn0`` (lines 194 to 196) and the ``default`
 
 Exclusions are listed in ``dv/coverage_exclusions.tsv``, one region a line with its reason, and the summary gives the number of points each rule took. A rule without a last line takes each matching line alone. A region may hold only code that cannot run in a passing test of the default build. The target writes every line and branch that no test reached to ``build/coverage/uncovered.txt``.
 
-The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.sv``. The module looks into the block by hierarchical names, so only the coverage build instantiates it (``CBD_TB_COVER``). The summary lists every point as hit or not hit with its count. A point that is not hit does not fail the target and is listed under the known issues.
+The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.sv``. The module looks into the block by hierarchical names, so only the coverage build instantiates it (``CBD_TB_COVER``). The summary lists every point as hit or not hit with its count.
+
+A point may stay unhit only with a line in ``dv/coverage_unhit.tsv``, which gives the point, its state and a reason or a test:
+
+- ``unreachable``: no input at the ports can reach the point, and the reason names the RTL behind it,
+- ``awaited``: a top-level test that is not merged yet is written to hit it, and the line goes when that test is merged,
+- ``untested``: an input reaches the point, but no top-level test arranges it yet.
+
+The target fails when the list is missing or has a line it does not parse, names a point that is not in ``cbd_tb_cover.sv``, lists a point that is hit, or lists a point as awaited from a test that ran in the coverage set without hitting it. So the list can only shrink as tests are merged. With the 26 tests above, 25 points are hit and the list holds the other 15:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Cover point
+     - State
+     - Reason or test
+   * - ``ring_fetch_at_write_count_c``
+     - unreachable
+     - The scheduler issues a job only once its last sample is written (``job_written_a``, and the pointer proof of ``formal-scheduler``), and the front fetches exactly the samples of the job. A fetch index is therefore always below the write count, and the compare of ``fetch_req_i.index`` with ``count_q`` in ``fetch_ready`` of ``cbd_sample_ring`` never holds a request back.
+   * - ``ring_scan_at_write_count_c``
+     - unreachable
+     - The scanner reads frame f (samples 128 f to 128 f + 255) only after the tick that accepts sample 128 f + 255. A scan index is therefore always below the write count, and the compare of ``scan_req_i.index`` with ``count_q`` in ``scan_ready`` of ``cbd_sample_ring`` never holds a request back.
+   * - ``apb_write_at_tick_c``
+     - untested
+     - A write whose access phase ends in the cycle that accepts a sample of index 127 modulo 128 (from 255 on) reaches it. The model takes the tick flag of every write, but no top-level test times a write to that cycle, and the writes test meets it by chance only once in about 8,000 writes.
+   * - ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c``, ``irq_overrun_c``
+     - awaited
+     - ``test-top-reset-overrun``
+   * - ``scanner_late_frame_c``, ``irq_scan_late_c``
+     - awaited
+     - ``test-top-late-frames``
+   * - ``alloc_tone_full_c``, ``alloc_ignored_c``
+     - awaited
+     - ``test-top-tone-full``
+   * - ``irq_drop_c``
+     - awaited
+     - ``test-top-interrupts``
+   * - ``record_slip_c``
+     - awaited
+     - ``test-top-slip-record``
+
+Both unreachable points were read from the RTL and the specification, not run. ``test-ring-race`` asks either client for the sample that the input offers in the same cycle, so the unit test still reaches both compares. Whether they stay in the ring is for the design review, since the interface note states that a read waits until its sample is written. ``test-top-overrun`` (a known issue, so outside the coverage set), ``test-top-reset-tone-full`` and ``test-top-slip-record`` are expected to hit some of the same points, and each awaited point names the one test in the coverage set that we expect to hit it first.
 
 .. list-table::
    :header-rows: 1
