@@ -314,7 +314,7 @@ Coverage
 
 ``make coverage`` builds the top-level testbench in Verilator with line and branch coverage and runs each top-level test of the default build as a make job of its own, so ``make -j`` runs them side by side. A run counts only when it exits with zero and prints the testbench's PASSED line, and a failed run fails the target. The runs are merged, and ``scripts/coverage_summary.py`` gives lines and branches of every RTL file and in total. The target fails below 90% of lines or of branches, on a coverage file line it does not parse, when a cover point of ``dv/tb/cbd_tb_cover.sv`` is missing from the merged data, and when a cover point is not hit and not listed in ``dv/coverage_unhit.tsv`` (below). A line counts as hit when any block that holds it ran, over all instances of its module.
 
-Verilator inlines every task into the process that calls it. With every test inlined into the one process of ``run_test``, that process became a single C++ function of about 270,000 lines in a 21 MB file, and GCC had not compiled it after 30 CPU minutes even without optimization. ``run_test`` therefore starts each test in a fork of its own, which Verilator emits as a function of its own, and the largest function now has about 29,000 lines. The files that hold only test processes are compiled without optimization, and so is the start-up code. Both run seldom and take most of the compile time. The rest of the model is compiled with ``-O2``. The files without optimization do not read the precompiled header, because GCC refuses a header compiled at another level. The testbench's own files carry no coverage points (``dv/tb/cbd_tb_coverage.vlt``), so only the block and the cover points are counted. In Verilator the testbench starts the reset synchronizer at one. With a two-state start at zero its output never fell, and flops behind closed clock gates, which see no clock edge during reset, kept zero instead of their reset values.
+Verilator inlines every task into the process that calls it. With every test inlined into the one process of ``run_test``, that process became a single C++ function of about 270,000 lines in a 21 MB file, and GCC had not compiled it after 30 CPU minutes even without optimization. ``run_test`` therefore starts each test in a fork of its own, which Verilator emits as a function of its own, and the largest function now has about 29,000 lines. The files that hold only test processes are compiled without optimization, and so is the start-up code. Both run seldom and take most of the compile time. The rest of the model is compiled with ``-O2``. The files without optimization do not read the precompiled header, because GCC refuses a header compiled at another level. The testbench's own files carry no coverage points (``dv/tb/cbd_tb_coverage.vlt``), so only the block and the cover points are counted. The coverage build leaves out the testbench's force of ``gate_test_en`` and stops a run that asks for it. With the force in the model, Verilator read the test enable of every clock gate through its force logic, and ``modes-4800`` took 41.0 s of CPU instead of 36.5 s with the same coverage, so the ``-open`` runs cannot run in this build. In Verilator the testbench starts the reset synchronizer at one. With a two-state start at zero its output never fell, and flops behind closed clock gates, which see no clock edge during reset, kept zero instead of their reset values.
 
 We measured the build and the runs on a shared machine with a load average of 30 to 70 on its 8 cores, so wall times there are several times those of an idle machine. CPU times are given where they are steadier.
 

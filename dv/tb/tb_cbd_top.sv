@@ -1244,6 +1244,10 @@ module tb_cbd_top;
     if (gates_open) begin
 `ifdef CBD_GATE_LEVEL
       $fatal(1, "tb_cbd_top: the netlist has no test enable net to force");
+`elsif CBD_TB_COVER
+      // With a force anywhere in the model Verilator reads the test enable of every clock gate
+      // through its force logic, which made each coverage run about a tenth slower
+      $fatal(1, "tb_cbd_top: the coverage build does not force the test enable");
 `else
       force u_dut.gate_test_en = 1'b1;
 `endif
