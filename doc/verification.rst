@@ -216,7 +216,27 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - every top-level test of the default build except ``test-top-random-start``, in a Verilator build with line and branch coverage and the cover points below
      - 90% of RTL lines and of RTL branches, every cover point reported as hit or not hit
 
-Most top-level tests send a sample every 64 cycles, the scanner rate. ``test-top-capacity``, ``test-top-capacity-close`` and ``test-top-nominal`` send the bursts at the nominal 833 cycles per sample, where the catch-up bound applies, and ``test-top-drop`` and the stall of ``test-top-stall-ring`` at 416, the spacing of 32 demodulating contexts. In ``test-top-capacity-close``, ``test-top-nominal`` and ``test-top-drop`` the first 3,000 samples, noise only while the scanner learns its floor, come at 64 cycles per sample, and the spacing changes at the start sample of the first burst. No context is allocated before then, and the scanner is sample-exact at 64 cycles, so the records, their catch-up and every check are those of a run at one spacing throughout. With the change the three tests kept their record digests and worst catch-up, and took 8,527,209, 9,118,663 and 8,800,974 cycles instead of 10,833,440, 11,424,894 and 9,856,622. ``test-top-capacity`` keeps the nominal spacing from its first sample, because the power flow reads its noise before the first burst at that spacing.
+Most top-level tests send a sample every 64 cycles, the scanner rate. ``test-top-capacity``, ``test-top-capacity-close`` and ``test-top-nominal`` send the bursts at the nominal 833 cycles per sample, where the catch-up bound applies, and ``test-top-drop`` and the stall of ``test-top-stall-ring`` at 416, the spacing of 32 demodulating contexts. In ``test-top-capacity-close``, ``test-top-nominal`` and ``test-top-drop`` the first 3,000 samples, noise only while the scanner learns its floor, come at 64 cycles per sample, and the spacing changes at the start sample of the first burst. No context is allocated before then, and the scanner is sample-exact at 64 cycles, so the records, their catch-up and every check are those of a run at one spacing throughout. ``test-top-capacity`` keeps the nominal spacing from its first sample, because the power flow reads its noise before the first burst at that spacing. The capacity tests and ``test-top-drop`` also stop the input 1,500 samples after the end of the last burst instead of 3,000, as ``test-top-nominal`` does. Every context has finished by then, and one that had not would stay busy and fail the quiescence check. With both changes the four tests kept their record digests and worst catch-up, and took these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Cycles before
+     - Cycles after
+   * - ``test-top-capacity``
+     - 11,716,444
+     - 10,466,944
+   * - ``test-top-capacity-close``
+     - 11,424,894
+     - 7,869,163
+   * - ``test-top-nominal``
+     - 10,833,440
+     - 8,527,209
+   * - ``test-top-drop``
+     - 9,856,622
+     - 8,176,974
 
 Formal proofs
 -------------

@@ -158,7 +158,7 @@ COVERAGE_PROCESS_FILES = awk '/^[A-Za-z_].*\) \{$$/ { if ($$1 == "VlCoroutine") 
 # The random start is not run here, because Verilator draws random initial values for the
 # testbench's own variables as well as for the block's. The longest runs are listed first, so that
 # make -j starts them first.
-COVERAGE_LONG_TESTS := capacity stall-ring capacity-close drop nominal slip
+COVERAGE_LONG_TESTS := stall-ring capacity nominal drop capacity-close slip
 COVERAGE_TESTS := $(COVERAGE_LONG_TESTS) $(filter-out $(COVERAGE_LONG_TESTS),$(TB_TESTS))
 
 # The C library is built inside this recipe rather than as a prerequisite, so that make -j starts

@@ -69,7 +69,7 @@ task automatic test_capacity(string seed_name, int unsigned spread_frames, bit f
   end
   wait_samples(FirstStart);
   set_spacing(NominalSpacing);
-  wait_samples(latest_burst_end() + 3000);
+  wait_samples(latest_burst_end() + 1500);
   quiesce();
 
   // One record per carrier, by the nearest frequency

@@ -38,7 +38,7 @@ task automatic test_drop(string seed_name);
   // Learning at the scanner rate, then the spacing of 32 busy contexts from the first burst on
   wait_samples(3000);
   set_spacing(416);
-  wait_samples(latest_burst_end() + 3000);
+  wait_samples(latest_burst_end() + 1500);
   quiesce(8_000_000);
 
   reg_read(RegCntDrop, value);
