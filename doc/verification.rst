@@ -358,7 +358,7 @@ We measured the build and the runs on a shared machine with a load average of 30
      - not run
      - 20 s of CPU
 
-The whole of ``make coverage`` (build, 26 runs and the summary) took 19.5 minutes on the idle machine with ``-j8``, 106 CPU minutes in all, and every run passed with its records matched with the model. The capacity test alone takes about 12 CPU minutes, so the long runs start first.
+The whole of ``make coverage`` (build, 26 runs and the summary) took 19.5 minutes on the idle machine with ``-j8``, 106 CPU minutes in all, and every run passed with its records matched with the model. That was before the changes under "CI run time" below. The runs of the longest tests are listed first in ``COVERAGE_LONG_TESTS``, so that make starts them first.
 
 Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
 
@@ -493,7 +493,7 @@ The target fails when the list is missing or has a line it does not parse, names
      - The scanner reads frame f (samples 128 f to 128 f + 255) only after the tick that accepts sample 128 f + 255. A scan index is therefore always below the write count, and the compare of ``scan_req_i.index`` with ``count_q`` in ``scan_ready`` of ``cbd_sample_ring`` never holds a request back.
    * - ``apb_write_at_tick_c``
      - untested
-     - A write whose access phase ends in the cycle that accepts a sample of index 127 modulo 128 (from 255 on) reaches it. The model takes the tick flag of every write, but no top-level test times a write to that cycle, and the writes test meets it by chance only once in about 8,000 writes.
+     - A write whose access phase ends in the cycle that accepts a sample of index 127 modulo 128 (from 255 on) reaches it. The model takes the tick flag of every write, but no top-level test times a write to that cycle, and at 64 cycles per sample a tick comes once in 8,192 cycles, so an untimed write meets it about once in 8,192 writes.
    * - ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c``, ``irq_overrun_c``
      - awaited
      - ``test-top-reset-overrun``
@@ -548,6 +548,62 @@ Both unreachable points were read from the RTL and the specification, not run. `
      - the record sink stalled with every context owned (``test-top-stall-ring``)
    * - ``irq_drop_c``, ``irq_overrun_c``, ``irq_record_c``, ``irq_scan_late_c``
      - the interrupt raised by each of its causes
+
+CI run time
+-----------
+
+CI runs ``.ci/run`` on a clean clone. The script installs what is missing, builds the coverage model with ``make coverage-model`` and then runs the test command of the README with ``-j$(nproc)``. The model is built in a make call of its own because make starts the jobs of one call in the order of its goals, and reaches the runs of a model built during the call only after every other goal has its jobs out. With one call the coverage runs, the longest jobs, started last.
+
+We timed every recipe of the test command (user and system CPU time) on clean clones, on the shared 8-core machine with a load average of 25 to 45, so the figures are those of a loaded machine. The first column is commit 7ddbb40, and the second is commit 552d425 with the changes of this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part of the test command
+     - Jobs
+     - CPU minutes before
+     - CPU minutes after
+   * - coverage model, Verilator and C++ compile (``coverage-model``)
+     - 1
+     - 6.8
+     - 6.8
+   * - coverage runs (``coverage``)
+     - 26
+     - 71 (estimate)
+     - 57 (estimate)
+   * - top-level runs in the simulator (``test-top-*``)
+     - 33
+     - 22.7
+     - 21.3
+   * - unit tests, model and channel checks, ``curves-quick``, ``lint``, ``elab`` and the known issues
+     - 54 and the lint and elaboration runs
+     - 4.9
+     - 4.9
+   * - proofs and reachability runs (``formal``)
+     - 9
+     - 11.8
+     - 11.8
+   * - planted faults and their two proofs (``mutants``)
+     - 3
+     - 14.7
+     - 14.7
+   * - total
+     -
+     - 132
+     - 117
+
+The coverage runs were not timed one by one. Their figures are the cycles of each test, which the simulator's logs give, over the rate of the coverage model on ``modes-4800``. That test took 41.0 s of CPU in the model before and 36.5 s after for its 936,065 cycles, both runs side by side. The 26 tests took 97.3 million cycles before and 88.5 million after. Per cycle the coverage model is several times slower than the simulator, and more so on the tests at 416 and 833 cycles per sample, where the block is idle in most cycles, so cycles saved there count most. The ``m16`` proof of ``mutants`` was not timed here, and its 6 minutes are the figure of the README. Of the 33 runs in the simulator, the 26 of the coverage set were timed (18.3 CPU minutes before), and the open, reduced-build and random-start runs are counted at the time of the same test in the default build.
+
+The time went down through three changes:
+
+- the coverage model is built before the test command, so the coverage runs start first (no CPU saved, but no long run is left for the end);
+- the coverage build leaves out the force of ``gate_test_en`` (11% of every coverage run);
+- ``test-top-capacity-close``, ``test-top-nominal`` and ``test-top-drop`` send their noise before the first burst at the scanner rate, and the capacity tests and the drop test stop their input 1,500 samples after the last burst (8.8 million cycles fewer, with the same records).
+
+The longest jobs are now the coverage runs of ``test-top-stall-ring`` (11.1 million cycles, about 7 CPU minutes), ``test-top-capacity`` (10.5 million, about 7), ``test-top-nominal``, ``test-top-drop`` and ``test-top-capacity-close`` (7.9 to 8.5 million, 5 to 6 each). Outside coverage the longest is ``mutant-runs`` (5.5 CPU minutes, one row at a time on two cores).
+
+With 117 CPU minutes the test command needs at least 58 minutes on two cores, and we expect about 60 (an estimate, not a measurement). That is at the limit of 60 minutes and leaves no room for the seven top-level tests still to come, each of which adds a run in the simulator and one in the coverage model (about 3 CPU minutes for a test of 4 million cycles at 64 cycles per sample). The whole of ``.ci/run`` was not timed on two or on eight cores after these changes, because on the loaded machine such a run would not have ended in the time we had. On eight cores we expect 17 to 20 minutes on an idle machine, set by the model build (about 2 minutes) and the longest coverage run. The run of ``.ci/run`` on eight cores before the changes took 1,606 s.
 
 Invariants
 ----------
