@@ -567,11 +567,11 @@ We timed every recipe of the test command (user and system CPU time) on clean cl
    * - coverage model, Verilator and C++ compile (``coverage-model``)
      - 1
      - 6.8
-     - 6.8
+     - 6.0
    * - coverage runs (``coverage``)
      - 26
-     - 71 (estimate)
-     - 57 (estimate)
+     - 69 (estimate)
+     - 55.9
    * - top-level runs in the simulator (``test-top-*``)
      - 33
      - 22.7
@@ -590,10 +590,10 @@ We timed every recipe of the test command (user and system CPU time) on clean cl
      - 14.7
    * - total
      -
-     - 132
-     - 117
+     - 130
+     - 115
 
-The coverage runs were not timed one by one. Their figures are the cycles of each test, which the simulator's logs give, over the rate of the coverage model on ``modes-4800``. That test took 41.0 s of CPU in the model before and 36.5 s after for its 936,065 cycles, both runs side by side. The 26 tests took 97.3 million cycles before and 88.5 million after. Per cycle the coverage model is several times slower than the simulator, and more so on the tests at 416 and 833 cycles per sample, where the block is idle in most cycles, so cycles saved there count most. The ``m16`` proof of ``mutants`` was not timed here, and its 6 minutes are the figure of the README. Of the 33 runs in the simulator, the 26 of the coverage set were timed (18.3 CPU minutes before), and the open, reduced-build and random-start runs are counted at the time of the same test in the default build.
+The coverage runs of 7ddbb40 were not timed one by one. Their figure is that of 552d425 scaled by the cycles of the 26 tests (97.3 million before and 88.5 million after, from the simulator's logs) and by the rate of the two models on ``modes-4800``, which took 41.0 s of CPU before and 36.5 s after for its 936,065 cycles, both runs side by side. At 552d425 ``make coverage`` passed with the figures of the table above (98.2% of lines, 95.6% of branches, 25 of 40 cover points hit and the other 15 listed) in 1,694 s with ``-j3`` on the loaded machine, after ``make coverage-model`` had taken 279 s on two cores (``-j2``). Per cycle the coverage model is several times slower than the simulator, and more so on the tests at 416 and 833 cycles per sample, where the block is idle in most cycles, so cycles saved there count most. The ``m16`` proof of ``mutants`` was not timed here, and its 6 minutes are the figure of the README. Of the 33 runs in the simulator, the 26 of the coverage set were timed (18.3 CPU minutes before), and the open, reduced-build and random-start runs are counted at the time of the same test in the default build.
 
 The time went down through three changes:
 
@@ -601,9 +601,9 @@ The time went down through three changes:
 - the coverage build leaves out the force of ``gate_test_en`` (11% of every coverage run);
 - ``test-top-capacity-close``, ``test-top-nominal`` and ``test-top-drop`` send their noise before the first burst at the scanner rate, and the capacity tests and the drop test stop their input 1,500 samples after the last burst (8.8 million cycles fewer, with the same records).
 
-The longest jobs are now the coverage runs of ``test-top-stall-ring`` (11.1 million cycles, about 7 CPU minutes), ``test-top-capacity`` (10.5 million, about 7), ``test-top-nominal``, ``test-top-drop`` and ``test-top-capacity-close`` (7.9 to 8.5 million, 5 to 6 each). Outside coverage the longest is ``mutant-runs`` (5.5 CPU minutes, one row at a time on two cores).
+The longest jobs are now the coverage runs of ``test-top-stall-ring`` (11.1 million cycles, 7.0 CPU minutes), ``test-top-capacity`` (10.5 million, 6.3), ``test-top-drop`` and ``test-top-nominal`` (5.2 and 5.1), ``test-top-capacity-close`` (4.8) and ``test-top-slip`` (3.7). Outside coverage the longest is ``mutant-runs`` (5.5 CPU minutes, one row at a time on two cores).
 
-With 117 CPU minutes the test command needs at least 58 minutes on two cores, and we expect about 60 (an estimate, not a measurement). That is at the limit of 60 minutes and leaves no room for the seven top-level tests still to come, each of which adds a run in the simulator and one in the coverage model (about 3 CPU minutes for a test of 4 million cycles at 64 cycles per sample). The whole of ``.ci/run`` was not timed on two or on eight cores after these changes, because on the loaded machine such a run would not have ended in the time we had. On eight cores we expect 17 to 20 minutes on an idle machine, set by the model build (about 2 minutes) and the longest coverage run. The run of ``.ci/run`` on eight cores before the changes took 1,606 s.
+With 115 CPU minutes the test command needs at least 57 minutes on two cores, and we expect about 59 (an estimate, not a measurement). That is at the limit of 60 minutes and leaves no room for the seven top-level tests still to come, each of which adds a run in the simulator and one in the coverage model (about 3 CPU minutes for a test of 4 million cycles at 64 cycles per sample). The whole of ``.ci/run`` was not timed on two or on eight cores after these changes, because on the loaded machine such a run would not have ended in the time we had. On eight cores we expect 17 to 20 minutes on an idle machine, set by the model build (about 2 minutes) and the longest coverage run. The run of ``.ci/run`` on eight cores before the changes took 1,606 s.
 
 Invariants
 ----------
