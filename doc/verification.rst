@@ -164,7 +164,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - top level against the model: each mode and rate, moderate Eb/N0 with offsets, LOST, NO_UW, back-pressure, registers, reset in traffic, register writes in flight, long burst, drops, noise with bursts, 32 bursts at the nominal rate
      - records word for word, counters and invariants at quiescence, catch-up within 3,072 samples at the nominal rate, every control output known in every cycle out of reset
    * - ``test-top-drop``
-     - 33 carriers at 2,400 baud, the last confirmed with every context owned
+     - 33 carriers at 2,400 baud, the last confirmed with every context owned, at 416 cycles per sample from the first burst on
      - one drop and the drop interrupt, 33 detections, no record of the dropped carrier although it is still seen after the first release
    * - ``test-top-adjacent-bins``
      - two BPSK bursts 300 Hz apart, then two 600 Hz apart, each pair starting within one 128-sample hop
@@ -280,6 +280,25 @@ We timed the tests of late frames, the tone table, the interrupts and the slip f
      - 27 s to 47 s
      - 24 s
 
+Most top-level tests send a sample every 64 cycles, the scanner rate. ``test-top-capacity``, ``test-top-capacity-close`` and ``test-top-nominal`` send the bursts at the nominal 833 cycles per sample, where the catch-up bound applies, and ``test-top-drop`` and the stall of ``test-top-stall-ring`` at 416, the spacing of 32 demodulating contexts. In ``test-top-capacity-close`` and ``test-top-nominal`` the first 3,000 samples, noise only while the scanner learns its floor, come at 64 cycles per sample, and the spacing changes at the start sample of the first burst. No context is allocated before then, and the scanner is sample-exact at 64 cycles, so the records, their catch-up and every check are those of a run at one spacing throughout. ``test-top-capacity`` keeps the nominal spacing from its first sample, because the power flow reads its noise before the first burst at that spacing. The capacity tests and ``test-top-drop`` also stop the input 1,500 samples after the end of the last burst instead of 3,000, as ``test-top-nominal`` does. Every context has finished by then, and one that had not would stay busy and fail the quiescence check. With both changes the four tests kept their record digests and worst catch-up, and took these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Cycles before
+     - Cycles after
+   * - ``test-top-capacity``
+     - 11,716,444
+     - 10,466,944
+   * - ``test-top-capacity-close``
+     - 11,424,894
+     - 7,869,163
+   * - ``test-top-nominal``
+     - 10,833,440
+     - 8,527,209
+
 Formal proofs
 -------------
 
@@ -374,9 +393,9 @@ In the m16 proof both sides start from their own reset state, and the allocator 
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench in Verilator with line and branch coverage and runs each top-level test of the default build as a make job of its own, so ``make -j`` runs them side by side. A run counts only when it exits with zero and prints the testbench's PASSED line, and a failed run fails the target. The runs are merged, and ``scripts/coverage_summary.py`` gives lines and branches of every RTL file and in total. The target fails below 90% of lines or of branches, on a coverage file line it does not parse, and when a cover point of ``dv/tb/cbd_tb_cover.sv`` is missing from the merged data. A line counts as hit when any block that holds it ran, over all instances of its module.
+``make coverage`` builds the top-level testbench in Verilator with line and branch coverage and runs each top-level test of the default build as a make job of its own, so ``make -j`` runs them side by side. A run counts only when it exits with zero and prints the testbench's PASSED line, and a failed run fails the target. The runs are merged, and ``scripts/coverage_summary.py`` gives lines and branches of every RTL file and in total. The target fails below 90% of lines or of branches, on a coverage file line it does not parse, when a cover point of ``dv/tb/cbd_tb_cover.sv`` is missing from the merged data, and when a cover point is not hit and not listed in ``dv/coverage_unhit.tsv`` (below). A line counts as hit when any block that holds it ran, over all instances of its module.
 
-Verilator inlines every task into the process that calls it. With every test inlined into the one process of ``run_test``, that process became a single C++ function of about 270,000 lines in a 21 MB file, and GCC had not compiled it after 30 CPU minutes even without optimization. ``run_test`` therefore starts each test in a fork of its own, which Verilator emits as a function of its own, and the largest function now has about 29,000 lines. The files that hold only test processes are compiled without optimization, and so is the start-up code. Both run seldom and take most of the compile time. The rest of the model is compiled with ``-O2``. The files without optimization do not read the precompiled header, because GCC refuses a header compiled at another level. The testbench's own files carry no coverage points (``dv/tb/cbd_tb_coverage.vlt``), so only the block and the cover points are counted. In Verilator the testbench starts the reset synchronizer at one. With a two-state start at zero its output never fell, and flops behind closed clock gates, which see no clock edge during reset, kept zero instead of their reset values.
+Verilator inlines every task into the process that calls it. With every test inlined into the one process of ``run_test``, that process became a single C++ function of about 270,000 lines in a 21 MB file, and GCC had not compiled it after 30 CPU minutes even without optimization. ``run_test`` therefore starts each test in a fork of its own, which Verilator emits as a function of its own, and the largest function now has about 29,000 lines. The files that hold only test processes are compiled without optimization, and so is the start-up code. Both run seldom and take most of the compile time. The rest of the model is compiled with ``-O2``. The files without optimization do not read the precompiled header, because GCC refuses a header compiled at another level. The testbench's own files carry no coverage points (``dv/tb/cbd_tb_coverage.vlt``), so only the block and the cover points are counted. The coverage build leaves out the testbench's force of ``gate_test_en`` and stops a run that asks for it. With the force in the model, Verilator read the test enable of every clock gate through its force logic, and ``modes-4800`` took 41.0 s of CPU instead of 36.5 s with the same coverage, so the ``-open`` runs cannot run in this build. In Verilator the testbench starts the reset synchronizer at one. With a two-state start at zero its output never fell, and flops behind closed clock gates, which see no clock edge during reset, kept zero instead of their reset values.
 
 We measured the build and the runs on a shared machine with a load average of 30 to 70 on its 8 cores, so wall times there are several times those of an idle machine. CPU times are given where they are steadier.
 
@@ -400,7 +419,7 @@ We measured the build and the runs on a shared machine with a load average of 30
      - not run
      - 20 s of CPU
 
-The whole of ``make coverage`` (build, 26 runs and the summary) took 19.5 minutes on the idle machine with ``-j8``, 106 CPU minutes in all, and every run passed with its records matched with the model. The capacity test alone takes about 12 CPU minutes, so the long runs start first.
+The whole of ``make coverage`` (build, 26 runs and the summary) took 19.5 minutes on the idle machine with ``-j8``, 106 CPU minutes in all, and every run passed with its records matched with the model. That was before the changes under "CI run time" below. The runs of the longest tests are listed first in ``COVERAGE_LONG_TESTS``, so that make starts them first.
 
 Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
 
@@ -498,7 +517,7 @@ Over the 26 top-level tests of the default build ``make coverage`` gives the fig
      - 1170 of 1192 (98.2%)
      - 952 of 996 (95.6%)
 
-Four units are below 90% of branches (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler`` and ``cbd_ram_row``), and the totals are above it. 15 of the 40 cover points are not hit. From their source lines alone, most missed branches are of three kinds:
+Four units are below 90% of branches (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler`` and ``cbd_ram_row``), and the totals are above it. 15 of the 40 cover points were not hit by these 26 tests. From their source lines alone, most missed branches are of three kinds:
 
 - the hold arm of a register bank behind its own clock gate (``ctrl_q`` in ``cbd_regs`` is one), which runs only when the gate passes an edge without a write, for example with ``gate_test_en`` in the ``-open`` runs that the coverage set does not hold yet,
 - saturation limits of the timing loop in ``cbd_timing``,
@@ -512,7 +531,49 @@ The last quadrant rotation of ``cbd_esn0`` (lines 194 to 196) and the ``default`
 
 Exclusions are listed in ``dv/coverage_exclusions.tsv``, one region a line with its reason, and the summary gives the number of points each rule took. A rule without a last line takes each matching line alone. A region may hold only code that cannot run in a passing test of the default build. The target writes every line and branch that no test reached to ``build/coverage/uncovered.txt``.
 
-The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.sv``. The module looks into the block by hierarchical names, so only the coverage build instantiates it (``CBD_TB_COVER``). The summary lists every point as hit or not hit with its count. A point that is not hit does not fail the target and is listed under the known issues.
+The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.sv``. The module looks into the block by hierarchical names, so only the coverage build instantiates it (``CBD_TB_COVER``). The summary lists every point as hit or not hit with its count.
+
+A point may stay unhit only with a line in ``dv/coverage_unhit.tsv``, which gives the point, its state and a reason or a test:
+
+- ``unreachable``: no input at the ports can reach the point, and the reason names the RTL behind it,
+- ``awaited``: a top-level test that is not merged yet is written to hit it, and the line goes when that test is merged,
+- ``untested``: an input reaches the point, but no top-level test arranges it yet.
+
+The target fails when the list is missing or has a line it does not parse, names a point that is not in ``cbd_tb_cover.sv``, lists a point that is hit, or lists a point as awaited from a test that ran in the coverage set without hitting it. So the list can only shrink as tests are merged. With the 26 tests above, 25 points are hit and the list holds the other 15:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Cover point
+     - State
+     - Reason or test
+   * - ``ring_fetch_at_write_count_c``
+     - unreachable
+     - The scheduler issues a job only once its last sample is written (``job_written_a``, and the pointer proof of ``formal-scheduler``), and the front fetches exactly the samples of the job. A fetch index is therefore always below the write count, and the compare of ``fetch_req_i.index`` with ``count_q`` in ``fetch_ready`` of ``cbd_sample_ring`` never holds a request back.
+   * - ``ring_scan_at_write_count_c``
+     - unreachable
+     - The scanner reads frame f (samples 128 f to 128 f + 255) only after the tick that accepts sample 128 f + 255. A scan index is therefore always below the write count, and the compare of ``scan_req_i.index`` with ``count_q`` in ``scan_ready`` of ``cbd_sample_ring`` never holds a request back.
+   * - ``apb_write_at_tick_c``
+     - untested
+     - A write whose access phase ends in the cycle that accepts a sample of index 127 modulo 128 (from 255 on) reaches it. The model takes the tick flag of every write, but no top-level test times a write to that cycle, and at 64 cycles per sample a tick comes once in 8,192 cycles, so an untimed write meets it about once in 8,192 writes.
+   * - ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c``, ``irq_overrun_c``
+     - awaited
+     - ``test-top-reset-overrun``
+   * - ``scanner_late_frame_c``, ``irq_scan_late_c``
+     - awaited
+     - ``test-top-late-frames``
+   * - ``alloc_tone_full_c``, ``alloc_ignored_c``
+     - awaited
+     - ``test-top-tone-full``
+   * - ``irq_drop_c``
+     - awaited
+     - ``test-top-interrupts``
+   * - ``record_slip_c``
+     - awaited
+     - ``test-top-slip-record``
+
+Both unreachable points were read from the RTL and the specification, not run. ``test-ring-race`` asks either client for the sample that the input offers in the same cycle, so the unit test still reaches both compares. Whether they stay in the ring is for the design review, since the interface note states that a read waits until its sample is written. ``test-top-overrun`` (a known issue, so outside the coverage set), ``test-top-reset-tone-full`` and ``test-top-slip-record`` are expected to hit some of the same points, and each awaited point names the one test in the coverage set that we expect to hit it first.
 
 .. list-table::
    :header-rows: 1
@@ -554,6 +615,62 @@ The cover points are concurrent ``cover property`` statements in ``cbd_tb_cover.
      - a W1C of the record bit in the cycle its last word is accepted at the ports, and in the cycle of the block's record event (``test-top-interrupts``)
 
 The figures and the list of points not hit above come from a run of the whole target before the tests of late frames, the tone table, the interrupts and the slip field were added, and the whole target has not been run since. Each of those tests passed in the coverage build on its own (``make build/coverage/<test>.dat``), and together they hit these points: ``scanner_late_frame_c`` and ``irq_scan_late_c`` (``test-top-late-frames``), ``alloc_tone_full_c`` and ``alloc_ignored_c`` (``test-top-tone-full``, ``test-top-reset-tone-full``), ``record_slip_c`` (``test-top-slip-record``), and ``irq_drop_c``, ``irq_record_c``, ``irq_clear_at_record_c`` and ``irq_clear_at_record_event_c`` (``test-top-interrupts``). ``test-top-tone-full-alloc`` joined the coverage runs when its fault was fixed (D18 in ``doc/design_review.rst``), and it has not been run in the coverage build. In the coverage build ``test-top-interrupts`` took 473 CPU seconds, as long as ``test-top-drop``, so it starts with the long runs.
+
+CI run time
+-----------
+
+CI runs ``.ci/run`` on a clean clone. The script installs what is missing, builds the coverage model with ``make coverage-model`` and then runs the test command of the README with ``-j$(nproc)``. The model is built in a make call of its own because make starts the jobs of one call in the order of its goals, and reaches the runs of a model built during the call only after every other goal has its jobs out. With one call the coverage runs, the longest jobs, started last.
+
+We timed every recipe of the test command (user and system CPU time) on clean clones, on the shared 8-core machine with a load average of 25 to 45, so the figures are those of a loaded machine. The first column is commit 7ddbb40, and the second is commit 552d425 with the changes of this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part of the test command
+     - Jobs
+     - CPU minutes before
+     - CPU minutes after
+   * - coverage model, Verilator and C++ compile (``coverage-model``)
+     - 1
+     - 6.8
+     - 6.0
+   * - coverage runs (``coverage``)
+     - 26
+     - 69 (estimate)
+     - 55.9
+   * - top-level runs in the simulator (``test-top-*``)
+     - 33
+     - 22.7
+     - 21.3
+   * - unit tests, model and channel checks, ``curves-quick``, ``lint``, ``elab`` and the known issues
+     - 54 and the lint and elaboration runs
+     - 4.9
+     - 4.9
+   * - proofs and reachability runs (``formal``)
+     - 9
+     - 11.8
+     - 11.8
+   * - planted faults and their two proofs (``mutants``)
+     - 3
+     - 14.7
+     - 14.7
+   * - total
+     -
+     - 130
+     - 115
+
+The coverage runs of 7ddbb40 were not timed one by one. Their figure is that of 552d425 scaled by the cycles of the 26 tests (97.3 million before and 88.5 million after, from the simulator's logs) and by the rate of the two models on ``modes-4800``, which took 41.0 s of CPU before and 36.5 s after for its 936,065 cycles, both runs side by side. At 552d425 ``make coverage`` passed with the figures of the table above (98.2% of lines, 95.6% of branches, 25 of 40 cover points hit and the other 15 listed) in 1,694 s with ``-j3`` on the loaded machine, after ``make coverage-model`` had taken 279 s on two cores (``-j2``). Per cycle the coverage model is several times slower than the simulator, and more so on the tests at 416 and 833 cycles per sample, where the block is idle in most cycles, so cycles saved there count most. The ``m16`` proof of ``mutants`` was not timed here, and its 6 minutes are the figure of the README. Of the 33 runs in the simulator, the 26 of the coverage set were timed (18.3 CPU minutes before), and the open, reduced-build and random-start runs are counted at the time of the same test in the default build.
+
+The time went down through three changes:
+
+- the coverage model is built before the test command, so the coverage runs start first (no CPU saved, but no long run is left for the end);
+- the coverage build leaves out the force of ``gate_test_en`` (11% of every coverage run);
+- ``test-top-capacity-close`` and ``test-top-nominal`` send their noise before the first burst at the scanner rate, and the capacity tests stop their input 1,500 samples after the last burst (7.1 million cycles fewer, with the same records). The same change to ``test-top-drop`` was not kept, because ``test-top-interrupts`` shares its set-up.
+
+The longest jobs are now the coverage runs of ``test-top-stall-ring`` (11.1 million cycles, 7.0 CPU minutes), ``test-top-capacity`` (10.5 million, 6.3), ``test-top-drop`` and ``test-top-nominal`` (5.2 and 5.1), ``test-top-capacity-close`` (4.8) and ``test-top-slip`` (3.7). Outside coverage the longest is ``mutant-runs`` (5.5 CPU minutes, one row at a time on two cores).
+
+With 115 CPU minutes the test command needs at least 57 minutes on two cores, and we expect about 59 (an estimate, not a measurement). That is at the limit of 60 minutes and leaves no room for the seven top-level tests still to come, each of which adds a run in the simulator and one in the coverage model (about 3 CPU minutes for a test of 4 million cycles at 64 cycles per sample). The whole of ``.ci/run`` was not timed on two or on eight cores after these changes, because on the loaded machine such a run would not have ended in the time we had. On eight cores we expect 17 to 20 minutes on an idle machine, set by the model build (about 2 minutes) and the longest coverage run. The run of ``.ci/run`` on eight cores before the changes took 1,606 s.
 
 Invariants
 ----------

@@ -178,7 +178,7 @@ COVERAGE_PROCESS_FILES = awk '/^[A-Za-z_].*\) \{$$/ { if ($$1 == "VlCoroutine") 
 # The random start is not run here, because Verilator draws random initial values for the
 # testbench's own variables as well as for the block's. The longest runs are listed first, so that
 # make -j starts them first.
-COVERAGE_LONG_TESTS := capacity capacity-close stall-ring nominal drop slip
+COVERAGE_LONG_TESTS := stall-ring capacity nominal drop capacity-close slip
 COVERAGE_LONG_TESTS += interrupts
 COVERAGE_TESTS := $(COVERAGE_LONG_TESTS) $(filter-out $(COVERAGE_LONG_TESTS),$(TB_TESTS))
 
@@ -221,9 +221,17 @@ $(COVERAGE_OUT)/unmeasured.tsv: $(COVERAGE_BUILD)/V$(TB_TOP) scripts/coverage_un
 
 COVERAGE_DATA := $(addprefix $(COVERAGE_OUT)/,$(addsuffix .dat,$(COVERAGE_TESTS)))
 
-.PHONY: coverage
+# Cover points that may stay unhit, each with its reason or the test that is to hit it
+COVERAGE_UNHIT := dv/coverage_unhit.tsv
+
+# make runs the goals of one call in order and starts the runs of a model built during the call only
+# after every other goal has its jobs out, so .ci/run builds the model in a call of its own
+.PHONY: coverage coverage-model
+coverage-model: $(COVERAGE_BUILD)/V$(TB_TOP)
+
 coverage: $(COVERAGE_DATA) $(COVERAGE_OUT)/unmeasured.tsv
 	verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_DATA)
 	$(PYTHON) scripts/coverage_summary.py $(COVERAGE_OUT)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
-		--cover dv/tb/cbd_tb_cover.sv --minimum $(COVERAGE_MINIMUM) --unmeasured $(COVERAGE_OUT)/unmeasured.tsv \
+		--cover dv/tb/cbd_tb_cover.sv --unhit $(COVERAGE_UNHIT) --tests "$(addprefix test-top-,$(COVERAGE_TESTS))" \
+		--minimum $(COVERAGE_MINIMUM) --unmeasured $(COVERAGE_OUT)/unmeasured.tsv \
 		--uncovered $(COVERAGE_OUT)/uncovered.txt | tee $(COVERAGE_OUT)/summary.txt
