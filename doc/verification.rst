@@ -223,7 +223,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-slip-record``
      - four bursts of 300 data symbols whose carrier steps by 180 degrees at data symbol 100 (BPSK, 4,800 baud), 90 degrees at data symbol 120 (QPSK, 4,800 baud), 180 degrees at data symbol 60 (OQPSK, 4,800 baud) and 180 degrees after pilot symbol 3 (BPSK, 2,400 baud), and one clean BPSK burst
      - LOST with 256 data symbols and the slip field at 1 for each stepped burst, the data before the step equal to the transmitted bits, the clean burst OK with the slip field at 0, ``CNT_SLIP`` equal to the four records with the field set, records word for word
-   * - ``test-top-overrun`` (known issue)
+   * - ``test-top-overrun``
      - 32 BPSK bursts at 2,400 baud 2 kHz apart at 200 cycles per sample, with ``GUARD`` at 4,000 so that each context starts near its abort point, then a stretch of 8,704 samples in consecutive cycles with the scanner stopped, while two BPSK, two QPSK and two OQPSK bursts at 4,800 baud are past their UW and two BPSK bursts at 2,400 baud are in their preamble, then one OQPSK burst after the scanner has learned again
      - every OVERRUN record as described under Reference model, every other record word for word, one record per carrier, ``CNT_REC_OVR`` equal to the OVERRUN records sent, the overrun interrupt held while masked, raised when unmasked and cleared, every burst of the stretch ended as OVERRUN (the six locked ones with their data symbols so far equal to the transmitted bits, the other two without UW lock), as many aborts through the front as the scheduler issued, at least one void job and one lapped read, the burst after the stretch OK. In the coverage build, with its error limit raised, it hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``. 6.0 million cycles, 41 s wall and 84 s of CPU with the compile on the loaded machine
    * - ``test-top-reset-overrun``

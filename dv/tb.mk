@@ -16,10 +16,9 @@ TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burs
 	stop-early stall-ring reset-idle wake reset-traffic x-start slip
 TB_TESTS += half-symbol
 TB_TESTS += late-frames tone-full interrupts slip-record reset-tone-full tone-full-alloc
-TB_TESTS += reset-overrun
+TB_TESTS += reset-overrun overrun
 
 TB_KNOWN_ISSUES :=
-TB_KNOWN_ISSUES += overrun
 
 # A test is named by its target; its seed name is the target with underscores
 define tb_test_rule

@@ -98,7 +98,6 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - With the loop start exactly half a symbol from the symbol instants at Eb/N0 of 12 dB, one of twenty seed names of `test-top-half-symbol-seeds` fails: an OQPSK burst at 4,800 baud with 64 data symbols ends as OK with 25 of its 128 bits wrong, on both rails from data symbol 5 on and with soft values near zero, and its timestamp 1.4 samples late. Block and model agree. The model does not yet set the timing from the preamble (Timing acquisition in `doc/architecture.rst`). `test-top-half-symbol` passes on its own seed name, so `make test` does not show the failure.
 - The preamble tail test turns away a right BPSK lock whose timing is still pulling in. Two BPSK bursts at 2,400 baud ended as NO_UW in `curves`, which moved that rate's loss at 1e-3 from 0.14 dB to 0.58 dB. OQPSK has no tail test, because its preamble alternates on one rail only and the test turned away more right locks than wrong ones.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
-- `test-top-overrun` fails on the block's own assertion `pipeline_closed_idle_a` (1,268 cycles after its 32-burst load), although every record and counter agrees with the model. A context that finishes (NO_UW, LOST or OK) while samples still wait for it is granted one more job, and its record leaves with that job token in flight, so the pipeline stays open after the last release. A probe of the tokens at the front also showed, with four bursts in the stretch, an abort issued for each context after the void job that had ended it, which passed the front after the context's record. With `UW_LIMIT` left at 288 in the load, so that every context that did not overrun ended as NO_UW, the scheduler went on to issue the same job for a released context 8,355 times in 11.7 ms, until the next allocation (`retire_in_flight_a`, `retire_after_token_a`, `job_clocked_a`).
 - With 32 bursts at 4,800 baud whose starts spread over six frames, 192 of 201 model runs give one record per burst (`model-capacity-spread`). In the other runs a carrier is seen in 9 frames, one short of C, and then hidden by its neighbours' preamble lines, so it gets neither a record nor a drop. All 32 are allocated when they start within three frames (`test-top-capacity-close`, `model-capacity-close`).
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
 - At Eb/N0 of 20 dB a 4,800-baud burst's lower preamble line, followed by its UW and data spectrum, gave 10 sightings and a second detection in 3 of 10 filler sequences of `model-line-segment`. With free contexts that is a stray record with status NO_UW.
