@@ -31,9 +31,13 @@
 #define GAIN_NUMERATOR 3536390726LL
 #define GAIN_MAX ((1LL << 24) - 1)
 #define OQPSK_TRANSITION 1830 /* mean of a rail half a symbol from its own strobe, times its decision */
+#define TIMING_WINDOW 16 /* steps */
 
 enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
 enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
+
+/* half the magnitude of a window of preamble at the nominal amplitude, by mode */
+static const int64_t TIMING_THRESHOLD[3] = {53960, 76314, 38157};
 
 /* WINDOWS PER RATE, IN SYMBOLS FROM THE START SAMPLE */
 typedef struct rate_plan {
@@ -98,6 +102,12 @@ struct cbd_demod {
   int uq_prev;
   int di_prev;
   int dq_prev;
+
+  /* timing acquisition */
+  int timed;
+  int timing_close; /* a step with k mod 16 = 15 ran in this job */
+  int32_t timing_c;
+  int32_t timing_s;
 
   /* frame sync */
   int finished;
@@ -579,7 +589,7 @@ static void data_beat(cbd_demod *d, long long m, long long index, uint32_t tau) 
 }
 
 /* BPSK takes only di for its soft values, the UW and the pilots. Its dq enters the Es/N0 estimate alone. */
-static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t tau) {
+static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t tau, int timed) {
   int slot = (int)(d->seen % BEAT_RING);
 
   if (d->finished) return;
@@ -594,7 +604,7 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
   d->beat_dq[slot] = dq;
   d->seen++;
   if (!d->locked) {
-    if (!uw_search(d, index, tau)) return;
+    if (!timed || !uw_search(d, index, tau)) return;
     slip_reference(d, index, tau);
   } else if (slipped(d, index, tau)) {
     finish(d, STATUS_LOST);
@@ -645,7 +655,8 @@ static void emit_symbol(cbd_demod *d, long long index, int di, int dq, uint32_t 
   record->field[CBD_OBS_TAU] = tau;
   record->field[CBD_OBS_THETA] = d->theta;
   record->field[CBD_OBS_NU] = d->nu;
-  frame_sync(d, index, di, dq, tau);
+  record->field[CBD_OBS_TIMED] = d->timed;
+  frame_sync(d, index, di, dq, tau, d->timed);
 }
 
 static void back_step(cbd_demod *d) {
@@ -705,6 +716,16 @@ static void back_step(cbd_demod *d) {
   d->di_prev = di;
   d->dq_prev = dq;
 
+  /* timing window */
+  if (!d->timed) {
+    int x = d->mode == MODE_QPSK ? di + dq : di;
+    int mx = d->mode == MODE_QPSK ? mdi + mdq : mdi;
+    int sign = (k & 1) ? -1 : 1;
+    d->timing_c = (int32_t)wrap((int64_t)d->timing_c + sign * x, 24);
+    d->timing_s = (int32_t)wrap((int64_t)d->timing_s + sign * mx, 24);
+    if (k % TIMING_WINDOW == TIMING_WINDOW - 1) d->timing_close = 1;
+  }
+
   /* loop update */
   int64_t kp = (d->tracking ? d->cfg.car_trk_kp : d->cfg.car_acq_kp) & 0xFFFF;
   int64_t ki = (d->tracking ? d->cfg.car_trk_ki : d->cfg.car_acq_ki) & 0xFFFF;
@@ -715,7 +736,10 @@ static void back_step(cbd_demod *d) {
   /* The timing integrator is held at zero until the UW is found. A pull-in from half a symbol off charged it to
      several percent of a symbol per step, and the timing then slid a whole symbol within the UW. */
   if (d->tracking) d->iota = (int32_t)sat((int64_t)d->iota + rnd(et * kit, 16), 24);
-  d->tau += (4u << 16) + (uint32_t)asr(et * kpt, d->tracking ? 10 : 8) + (uint32_t)d->iota;
+  if (d->timed)
+    d->tau += (4u << 16) + (uint32_t)asr(et * kpt, d->tracking ? 10 : 8) + (uint32_t)d->iota;
+  else
+    d->tau += 4u << 16;
   d->step++;
   d->job_steps++;
 }
@@ -773,6 +797,33 @@ static void estimate_phase(cbd_demod *d) {
   record->field[CBD_OBS_THETA] = d->theta;
 }
 
+/* The angle of (C, S) is a quarter of the timing error in half turns. A whole symbol only moves the UW, so the
+   angle is taken modulo half a turn and the correction stays within 2 MF samples. */
+static void estimate_timing(cbd_demod *d) {
+  uint32_t angle;
+  int64_t magnitude;
+  int64_t correction = 0;
+
+  cordic(d->timing_c, d->timing_s, &angle, &magnitude);
+  if (magnitude >= TIMING_THRESHOLD[d->mode]) {
+    correction = asr(wrap(angle, 19), 1);
+    d->tau -= (uint32_t)correction;
+    d->timed = 1;
+  }
+
+  obs_record *record = obs_add(d, CBD_OBS_TIMING);
+  record->field[CBD_OBS_I] = d->timing_c;
+  record->field[CBD_OBS_Q] = d->timing_s;
+  record->field[CBD_OBS_ANGLE] = angle;
+  record->field[CBD_OBS_MAGNITUDE] = magnitude;
+  record->field[CBD_OBS_TIMED] = d->timed;
+  record->field[CBD_OBS_TAU] = correction;
+
+  d->timing_c = 0;
+  d->timing_s = 0;
+  d->timing_close = 0;
+}
+
 static void mf_sample(cbd_demod *d, int wi, int wq) {
   long long j = d->w_count;
   d->w_i[j % W_RING] = wi;
@@ -812,7 +863,7 @@ static int z_at(const cbd_demod *d, long long m, int q) {
 int cbd_demod_job_decimated(cbd_demod *d, const int z[2 * JOB_DECIMATED]) {
   if (d->finished) return 1;
   obs_clear(d, CBD_OBS_Z, CBD_OBS_SYMBOL);
-  obs_clear(d, CBD_OBS_CORRECTION, CBD_OBS_LOCK);
+  obs_clear(d, CBD_OBS_CORRECTION, CBD_OBS_TIMING);
   if (d->lock_pending) d->tracking = 1;
   d->w_job_first = d->w_count;
   d->job_steps = 0;
@@ -842,6 +893,7 @@ int cbd_demod_job_decimated(cbd_demod *d, const int z[2 * JOB_DECIMATED]) {
     }
     mf_sample(d, (int)sat(rnd(acc_i, 15), 16), (int)sat(rnd(acc_q, 15), 16));
   }
+  if (d->timing_close) estimate_timing(d);
 
   if (d->finished_now) {
     d->finished_now = 0;

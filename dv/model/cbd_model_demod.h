@@ -36,11 +36,13 @@ int cbd_demod_slips(const cbd_demod *d);
 enum {
   CBD_OBS_Z,          /* decimated samples of the job: I, Q */
   CBD_OBS_MF,         /* matched-filter samples: INDEX, I, Q */
-  CBD_OBS_SYMBOL,     /* symbols to frame sync: INDEX, I, Q, TAU, THETA, NU of the step */
+  CBD_OBS_SYMBOL,     /* symbols to frame sync: INDEX, I, Q, TAU, THETA, NU, TIMED of the step */
   CBD_OBS_DDS,        /* DDS word used by the job: WORD */
   CBD_OBS_CORRECTION, /* frequency correction made in the job: WORD (the delta), ANGLE, SHIFT */
   CBD_OBS_ESTIMATE,   /* phase and amplitude estimate made in the job: GAIN, MAGNITUDE, ANGLE, THETA */
   CBD_OBS_LOCK,       /* UW found in the job: INDEX of the last UW symbol, ROTATION, CORRELATION, ALIGNMENT */
+  CBD_OBS_TIMING,     /* timing window closed at the job end: I (C), Q (S), ANGLE, MAGNITUDE, TIMED, TAU (the
+                         correction subtracted) */
   CBD_OBS_KINDS
 };
 
@@ -60,6 +62,7 @@ enum {
   CBD_OBS_ROTATION,
   CBD_OBS_CORRELATION,
   CBD_OBS_ALIGNMENT,
+  CBD_OBS_TIMED,
   CBD_OBS_FIELDS
 };
 
