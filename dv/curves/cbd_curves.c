@@ -825,6 +825,68 @@ static void phase_bursts(int mode, int baud, double ebn0, int first, int count) 
   fflush(stdout);
 }
 
+/* START TIMING SWEEP */
+
+#define SWEEP_STEPS 16
+#define SWEEP_EBN0 6.0
+#define SWEEP_PAYLOAD 64
+#define SWEEP_COARSE_HZ 35.0 /* bias bound of the scanner's interpolation */
+#define SWEEP_TARGET 0.99
+
+/* Start timing from -1/2 to 7/16 symbol in sixteenths, against the loop start grid. The share of right locks
+   per mode and rate must reach the target, and the timing error at lock is taken from the timestamp. */
+static int timing_sweep(int bursts) {
+  static const int bauds[2] = {4800, 2400};
+  static burst_result result;
+  int misses = 0;
+
+  for (int mode = 0; mode < 3; mode++) {
+    for (int b = 0; b < 2; b++) {
+      double mf_samples = FS / bauds[b] / 4.0;
+      double sum = 0.0, sumsq = 0.0;
+      int right = 0, total = 0;
+      for (int step = 0; step < SWEEP_STEPS; step++) {
+        double offset = -0.5 + (double)step / SWEEP_STEPS;
+        int step_right = 0, step_locked = 0;
+        double step_sum = 0.0;
+        for (int n = 0; n < bursts; n++) {
+          burst_spec spec = curve_spec("sweep", mode, bauds[b], SWEEP_EBN0, SWEEP_PAYLOAD, n);
+          verdict v;
+          snprintf(spec.name, sizeof spec.name, "sweep-%s-%d-step%d-burst%d", MODE_NAME[mode], bauds[b], step, n);
+          rng r = {(uint64_t)cbd_chan_hash(spec.name) ^ 0x2545F4914F6CDD1DULL};
+          spec.coarse_error = uniform(&r, -SWEEP_COARSE_HZ, SWEEP_COARSE_HZ);
+          spec.timing_error = offset;
+          run_burst(&spec, &result);
+          classify(&spec, &result, &v);
+          step_locked += result.locked;
+          if (v.right_place) {
+            double e = result.ts_error / mf_samples;
+            step_right++;
+            step_sum += e;
+            sum += e;
+            sumsq += e * e;
+          }
+          print_failure("sweep", &spec, &v);
+        }
+        printf("sweep mode=%s rate=%d offset=%+.4f bursts=%d locked=%d right=%d mean_error=%.4f\n", MODE_NAME[mode],
+               bauds[b], offset, bursts, step_locked, step_right, step_right ? step_sum / step_right : 0.0);
+        right += step_right;
+        total += bursts;
+      }
+      double share = (double)right / total;
+      double mean = right ? sum / right : 0.0;
+      double rms = right ? sqrt(sumsq / right) : 0.0;
+      int pass = share >= SWEEP_TARGET;
+      misses += !pass;
+      printf("sweep-total mode=%s rate=%d bursts=%d right=%d share=%.4f target=%.2f mean_error=%.4f "
+             "rms_error=%.4f result=%s\n", MODE_NAME[mode], bauds[b], total, right, share, SWEEP_TARGET, mean, rms,
+             pass ? "PASS" : "FAIL");
+      fflush(stdout);
+    }
+  }
+  return misses;
+}
+
 /* HIGH-SNR DECODE */
 
 static int decode_failures;
@@ -1057,6 +1119,7 @@ static int run_decode(void) {
 
 static void usage(void) {
   fprintf(stderr, "usage: cbd_curves decode | decode-oqpsk-timing | decode-oqpsk-half-symbol | decode-oqpsk-timing-step\n"
+                  "       cbd_curves timing-sweep BURSTS\n"
                   "       cbd_curves ber MODE RATE EBN0 FIRST COUNT\n"
                   "       cbd_curves acq RATE EBN0 FIRST COUNT\n"
                   "       cbd_curves phase MODE RATE EBN0 FIRST COUNT\n"
@@ -1111,6 +1174,13 @@ int main(int argc, char **argv) {
       usage();
     printf("decode failures=%d\n", failures);
     return failures ? 1 : 0;
+  }
+
+  if (strcmp(argv[1], "timing-sweep") == 0) {
+    if (argc != 3) usage();
+    int misses = timing_sweep(number(argv[2], 1, 1 << 16));
+    printf("timing-sweep misses=%d\n", misses);
+    return misses ? 1 : 0;
   }
 
   /* one job of a curve run, bursts FIRST to FIRST + COUNT - 1 of a point */

@@ -40,6 +40,15 @@ model-decode-oqpsk-timing: $(CURVES_DRIVER)
 model-decode-oqpsk-half-symbol: $(CURVES_DRIVER)
 	$(CURVES_DRIVER) decode-oqpsk-half-symbol | tee $(CURVES_OUT)/model-decode-oqpsk-half-symbol.txt
 
+# Start timing over one symbol in sixteenths, 100 bursts per step at 6 dB in every mode and rate, with at least
+# 99% locked at the right place, rotation and pairing (about half a CPU minute)
+.PHONY: model-timing-sweep
+TESTS += model-timing-sweep
+TIMING_SWEEP_BURSTS ?= 100
+model-timing-sweep: $(CURVES_DRIVER)
+	$(CURVES_DRIVER) timing-sweep $(TIMING_SWEEP_BURSTS) > $(CURVES_OUT)/model-timing-sweep.txt; \
+		status=$$?; grep -v '^sweep ' $(CURVES_OUT)/model-timing-sweep.txt; exit $$status
+
 # The signal jumps half a symbol ahead after lock. The OQPSK loops then sit on the other pairing without moving,
 # which the slip watch cannot see, so the record stays OK with a wrong payload.
 .PHONY: model-decode-oqpsk-timing-step
