@@ -414,46 +414,59 @@ The loops are worked to a symbol clock offset of up to +-100 ppm, which moves th
 Timing acquisition
 ~~~~~~~~~~~~~~~~~~
 
-The loops start on carrier symbols, which carry no timing information, so the preamble arrives with the timing error of the start sample, anywhere within half a symbol. The zero-crossing detector has no restoring force half a symbol off, and a loop that pulls in from there can hang near that point for most of the preamble. The timing is therefore set once from a data-aided estimate over the alternating preamble, and the loop only tracks from the small error left after it.
+The loops start on carrier symbols, which carry no timing information, so the preamble arrives with the timing error of the start sample, anywhere within half a symbol. The zero-crossing detector has no restoring force half a symbol off, and a loop that pulls in from there can hang near that point for most of the preamble. The timing is therefore set once from a data-aided estimate over the alternating preamble, and the loop only tracks from the small error left after it. The same sums give the phase of the alternating component, so the carrier phase is set again at that moment.
 
-On the alternating preamble the MF output of an alternating rail is a sine wave at Rs/2 whose peaks are the symbol instants. With a timing error of e MF samples (on-time value late for e > 0), the on-time value of step k is ``(-1)^k A cos(pi e / 4)`` and the midpoint value, two MF samples earlier, ``(-1)^k A sin(pi e / 4)``, up to one sign common to all steps. Sums taken with the alternating sign give the cosine and sine of the timing phase. A constant, such as the carrier segment or the OQPSK Q rail, adds nothing to them over an even number of steps, so a window may start in the carrier.
+On the alternating preamble the MF output is a sine wave at Rs/2 along one direction u of the complex plane, whose peaks are the symbol instants. With a timing error of e MF samples (on-time value late for e > 0), the derotated on-time value of step k is ``(-1)^k A cos(pi e / 4) u`` and the derotated midpoint value, two MF samples earlier, ``(-1)^k A sin(pi e / 4) u``, up to one sign common to all steps. u is the I axis for BPSK and OQPSK (where only the I rail alternates) and the diagonal for QPSK, turned by whatever phase error the carrier loop has at the time. A constant, such as the carrier segment or the OQPSK Q rail, adds nothing to sums taken with the alternating sign over an even number of steps, so a window may start in the carrier.
 
 Until the timing is set:
 
 - the timing detector is not applied, so tau grows by exactly ``4 * 2^16`` per step and iota stays 0;
-- step k adds ``(-1)^k x`` to C and ``(-1)^k mx`` to S, with ``x = di`` and ``mx = mdi`` for BPSK and OQPSK, and ``x = di + dq`` and ``mx = mdi + mdq`` for QPSK (the derotated on-time and midpoint values of the step);
-- a window closes at the end of every job in which a step with ``k mod 16 = 15`` ran, and every step of that job counts to it.
+- step k adds ``(-1)^k`` times di, dq, mdi and mdq to the sums CI, CQ, SI and SQ (the derotated on-time and midpoint values of the step, in every mode);
+- a window closes at the end of every job in which a step with ``k mod 16 = 15`` ran, and every step of that job counts to it;
+- at every close, nu is saved as nu0.
 
-C and S are 24-bit signed and are 0 at the loop start. With tau growing by exactly one symbol per step, a job has 4 steps at 4,800 baud and 2 at 2,400 before the set, so a window holds exactly the steps 16 m to 16 m + 15.
+The four sums are 24-bit signed and are 0 at the loop start, and nu0 is 0 at the loop start. With tau growing by exactly one symbol per step, a job has 4 steps at 4,800 baud and 2 at 2,400 before the set, so a window holds exactly the steps 16 m to 16 m + 15.
 
-When a window closes, the CORDIC gives the angle ``a`` (20 bits) and the magnitude ``m`` (the final x) of (C, S). If ``m >= Tt`` the timing is set:
+With ``C = CI + j CQ`` and ``S = SI + j SQ`` we have ``C = c u`` and ``S = s u`` with real c and s, so ``C + j S = (c + j s) u`` and ``C - j S = (c - j s) u``. The sum and difference of their angles give the timing phase and the direction of u, each modulo half a turn, without a multiplier. When a window closes, the CORDIC gives the angle and magnitude of two vectors, one after the other:
 
 .. code-block:: text
 
-   a'  = a[18:0] as a 19-bit signed number
-   tau = tau - (a' >>> 1)                                           mod 2^32
+   (alpha, m1) = CORDIC(CI - SQ, CQ + SI)
+   (beta, m2)  = CORDIC(CI + SQ, CQ - SI)
 
-The correction applies to the tau that the next job starts from. C and S are cleared at every close, whether or not the timing was set, and are not used after the set.
+If ``m1 + m2 >= Tt`` the timing is set:
 
-The angle of (C, S) is ``pi e / 4``, so ``e = 8 a`` MF samples with a in turns, and ``a >>> 1`` in units of 2^-20 turn is e in units of 2^-16 MF sample. A shift of tau by a whole symbol (4 MF samples, half a turn of a) only changes which symbol a step takes, and the UW search finds it. The correction therefore takes a modulo half a turn and stays within +-2 MF samples. Half a symbol off gives C near 0 and S at full size, which is the best-conditioned case for the CORDIC, and both corrections of +-2 are right.
+.. code-block:: text
 
-Tt is half the magnitude of a window that is all preamble at the nominal amplitude, in the CORDIC's scale (``16 * amplitude * 1.6468 / 2``):
+   da    = (alpha - beta) mod 2^20, as a 20-bit signed number
+   sa    = (alpha + beta) mod 2^20, as a 20-bit signed number
+   phi   = ((sa >>> 1) - u0) mod 2^19, as a 19-bit signed number
+   tau   = tau - (da >>> 2)                                         mod 2^32
+   theta = theta + (phi << 12)                                      mod 2^32
+   nu    = nu0
 
-==========  ============================  ==========
-Mode        Amplitude of x                Tt
-==========  ============================  ==========
-BPSK        4096                          53,960
-QPSK        5793 (di + dq)                76,314
-OQPSK       2896 (I rail only)            38,157
-==========  ============================  ==========
+u0 is 0 for BPSK and OQPSK and 2^17 (an eighth of a turn) for QPSK. The three corrections apply to the state that the next job starts from, and nu0 is the value saved at the previous close, before the window that sets the timing. The sums are cleared at every close, whether or not the timing was set, and are not used after the set.
 
-The preamble starts between steps 0 and 64 at 4,800 baud and between steps 2 and 66 at 2,400, for every burst first seen within its first 64 carrier symbols. It is 32 symbols long, so it always holds one window of 16 preamble steps, and a window with about 8 preamble steps or more reaches Tt. The set therefore comes within the preamble, at most 31 symbols after its start. The estimate error at Eb/N0 of 6 dB is about 0.1 MF samples rms for a full window, and the first-order loop of the acquisition then pulls in from there during the rest of the preamble and the UW.
+``alpha - beta`` is twice the angle of ``c + j s``, which is ``pi e / 4``, so ``da >>> 2`` in units of 2^-16 MF sample is e. A shift of tau by a whole symbol (4 MF samples) only changes which symbol a step takes, and the UW search finds it, so the correction is taken modulo a symbol and stays within +-2 MF samples. Half a symbol off gives c near 0 and s at full size, and both corrections of +-2 are right. ``(alpha + beta) / 2`` is the angle of u modulo half a turn, and phi is its distance from where u belongs, within a quarter turn. A half-turn error of the carrier is left to the four rotations of the UW search, as before.
 
-A window of carrier or noise only reaches Tt only when the noise sum is half the size of a full preamble window. The timing is then set from noise, and the loop starts from a random error as it did before the set existed.
+The carrier correction and nu0 are there for OQPSK. While the timing is half a symbol off, the OQPSK carrier detector sees the I rail at its zero crossings, its restoring force vanishes at zero phase error, and noise drives the carrier toward a quarter turn during the preamble steps before the set (T1 in the review). The phase of u undoes the turn, and nu0 undoes the charge that the integrator took in the window that sets the timing. For BPSK and QPSK phi is small and the correction only removes the phase error of the moment. The sums are complex so that a carrier phase error of any size before the set, a quarter turn included, leaves the magnitude and the timing estimate unchanged (T2).
+
+Tt is the sum of the two magnitudes for a window that is all preamble, halved, at the nominal amplitude and in the CORDIC's scale (``2 * 16 * amplitude * 1.6468 / 2``):
+
+==============  ============================  ==========
+Mode            Amplitude of u                Tt
+==============  ============================  ==========
+BPSK, QPSK      4096                          107,921
+OQPSK           2896 (I rail only)            76,314
+==============  ============================  ==========
+
+The preamble starts between steps 0 and 64 at 4,800 baud and between steps 2 and 66 at 2,400, for every burst first seen within its first 64 carrier symbols. It is 32 symbols long, so it always holds one window of 16 preamble steps, and a window with about 8 preamble steps or more reaches Tt. The set therefore comes within the preamble, at most 24 steps after its start. The step that spans the end of the carrier sees the transition, which biases a window that is only partly preamble by about one step's amplitude, up to about 0.3 MF samples with 8 preamble steps. The first-order loop of the acquisition pulls that in during the rest of the preamble and the UW. The estimate error of a full window at Eb/N0 of 6 dB is about 0.1 MF samples rms.
+
+A window of carrier or noise only reaches Tt only when the noise sum is half the size of a full preamble window, about ``exp(-4 Es/N0)`` per window. The timing is then set from noise, and the loop starts from a random error as it did before the set existed.
 
 Each symbol beat carries the flag ``timed``, which is 1 when the timing was set before the step that gave the beat. Frame sync searches the UW only on symbol beats with ``timed`` set (see UW search). A burst whose timing is never set is not locked and ends as NO_UW at the search limit.
 
-Per context the back keeps C, S and the set flag until the set. The timing estimate runs at the end of the job, after its last step and before its job-end beat, like the frequency and phase estimates.
+Per context the back keeps CI, CQ, SI, SQ, nu0 and the set flag until the set. The timing estimate runs at the end of the job, after its last step and before its job-end beat, like the frequency and phase estimates.
 
 Symbols out
 ~~~~~~~~~~~
@@ -672,13 +685,50 @@ The estimator, the CORDIC and the divider of the back only run while ``st_q`` is
 
 The finish valid of frame sync is the state ``StFinish``, so ``state_q != StIdle`` keeps frame sync open while a finish waits. It can wait, because the record unit drops ``finish_ready_o`` in the cycle after it takes a fresh finish, while ``row1_pending_q`` writes the second header row. ``flush_q`` writes a completed word to the record RAM in the cycle after the fourth soft value of that word, when frame sync may have sent nothing more.
 
-The scanner has one ``busy_q``, a flop of its frame control in the ``scan`` domain. The engine enable reads it, and it is covered by the scan enable, because ``start`` needs ``pending_q``. The ``fft`` and ``bins`` enables imply the engine enable. ``engine_q`` is ``EngineFft`` from the edge after ``start`` to the edge that ends ``FftDone``, and ``EngineBins`` from there to the edge that ends ``BinsDone``, so each sub-unit is clocked from the cycle its start arrives until it is back in its idle state. The bin pass reads ``bins_product_q`` only in its own phase, so that register takes the ``bins`` clock. The scanner's ``tick_i`` is the ring's ``frame_tick``, which has ``s_axis_tvalid_i`` in its cone. The scan enable takes ``tick_near`` in its place, which is high while the write count is 124 to 127 modulo 128. It covers the tick (count 127), and it also clocks the two cycles before the tick, in which the frame control forms the frame number of the tick from the count (``frame_low_q``, ``count_frame_q``). At the nominal rate the term holds the domain open for about 3% of the cycles.
+The scanner has one ``busy_q``, a flop of its frame control in the ``scan`` domain. The engine enable reads it, and it is covered by the scan enable, because ``start`` needs ``pending_q``. The ``fft`` and ``bins`` enables imply the engine enable (see "Scanner engine"). The scanner's ``tick_i`` is the ring's ``frame_tick``, which has ``s_axis_tvalid_i`` in its cone. The scan enable takes ``tick_near`` in its place, which is high while the write count is 124 to 127 modulo 128. It covers the tick (count 127), and it also clocks the two cycles before the tick, in which the frame control forms the frame number of the tick from the count (``frame_low_q``, ``count_frame_q``). At the nominal rate the term holds the domain open for about 3% of the cycles.
 
 A token in flight is always covered. Between two units it is a valid that opens the receiver, and a valid held against a low ready keeps the sender's active term high. Inside a unit it is an accepted token in the active term. A record write or an init pulse from frame sync opens the record unit in the cycle of the pulse, and a record in the queue or on ``m_axis`` keeps it open until the cycle in which the last word is accepted. A sender of a pulse stays open for the cycle after it, because its pulse register must return to zero on a clocked edge.
 
 The scheduler must compare the write count with every busy context's read position, so it runs in every cycle in which any context is busy. With 32 contexts at the live edge the front, back and frame sync are open for about 41% of the cycles, and with one context for about 1.3%.
 
 ``STATUS[0]`` keeps its definition in ``interface.rst``. ``cbd_idle_ctrl`` forms it from the terms of today's pipeline enable (the scheduler's busy and in-flight sets, the record unit's busy output and the allocator's init valid), which no longer drive a gate.
+
+Scanner engine
+~~~~~~~~~~~~~~
+
+The engine runs one frame at a time, first the FFT and then the bin pass. ``engine_q`` is ``EngineFft`` from the edge after ``start`` to the edge that ends ``FftDone``, and ``EngineBins`` from there to the edge that ends ``BinsDone``. Each half is therefore clocked from the cycle its start arrives until it is back in its idle state, and only then.
+
+``fft_done`` is the decode of the FFT's ``FftDone`` state (``state_q == FftDone``), not a register. ``FftDone`` lasts one cycle, the last one with ``engine_q == EngineFft``. In that cycle the ``fft`` gate passes the edge that returns the FFT to ``FftIdle``, and ``fft_done`` opens the ``bins`` gate for the edge that takes the bin pass to ``BinsMark``. The bin pass's done (``frame_event_o``) is likewise the decode of ``BinsDone``. A done held in a register would still be high in the next cycle, behind the closed gate, and would start the bin pass again at the next edge of ``bins``.
+
+The engine's frame registers are written at the edge that ends the ``start`` cycle, which the engine gate passes because ``start`` is in its enable. They hold until the end of the bin pass (``frame_held_a``).
+
+=================  =============================  ==========================================================
+Register           Value for the frame            Read by
+=================  =============================  ==========================================================
+``frame_q``        frame number f                 the FFT (first sample) and the bin pass (marker and peaks)
+``settings_q``     register snapshot of the tick  the bin pass
+``frame_learn_q``  L, from ``learn_q``            the bin pass
+``frame_slot_q``   history slot, from ``slot_q``  the bin pass
+=================  =============================  ==========================================================
+
+The bin pass takes its per-frame values from these registers alone. The learning restart is kept in frame control. A late frame or a tick with the enable clear clears ``learn_q`` in the ``scan`` domain, which is open at every tick and while a frame is pending. The restart reaches the bin pass only as L = 0 in ``frame_learn_q`` at the next ``start``. The history slot is ``slot_q``, a count of started frames that a restart does not clear. With L = 0 the bin pass counts the stored moving sum as zero, and with L below 4 it counts the oldest history entry as zero, so it clears nothing of its own at a restart. Its history and record RAMs hold the per-bin values from frame to frame and are written only by the bin pass. Frame control writes no register of the FFT or of the bin pass, so no such write can be lost behind their closed gates.
+
+One 17 x 17 bit multiplier (``mul_p``, combinational, in ``cbd_scanner``) serves both halves. ``engine_q`` selects the bin pass's operands in ``EngineBins`` and the FFT's otherwise, so the FFT owns the multiplier in every cycle in which ``fft`` is open. Every register around the multiplier is written and read by one half only, and it takes that half's clock:
+
+=================================  ======  ===========================================  =============================================================
+Register                           Clock   Written                                      Read by
+=================================  ======  ===========================================  =============================================================
+``engine_q``                       engine  at ``start``, ``fft_done`` and ``BinsDone``  the operand select
+``queue_q``                        fft     at a ring response                           the multiplier while loading
+``hann_q``                         fft     at ``start`` and at each windowed sample     the multiplier while loading
+``b_q``, ``cosine_q``, ``sine_q``  fft     in butterfly phase 2                         the multiplier in the butterfly phases
+``windowed_i_q``                   fft     in the I cycle of a sample, from ``mul_p``   the FFT RAM write in the Q cycle
+``product_q`` of the FFT           fft     in every butterfly cycle, from ``mul_p``     the twiddle sums of the FFT
+``read_xr_q``, ``read_xi_q``       bins    in phase 0 of a slot                         the multiplier (``read_xr_q`` in phase 1, else ``read_xi_q``)
+``bins_product_q``                 bins    at every edge of ``bins``, from ``mul_p``    the bin pass in phases 2 and 3 of a slot
+=================================  ======  ===========================================  =============================================================
+
+The FFT takes ``mul_p`` in the cycle of its own operands and never reads ``bins_product_q`` (``fft_product_a``). The bin pass reads ``bins_product_q`` only in phases 2 and 3 of a slot (``square_q`` and ``hand_power_q``), and there it holds the product of the bin pass's operands of the cycle before, loaded at an edge of ``bins`` in ``EngineBins`` (``bins_product_a``). The edge that ends ``FftDone`` loads a product of the FFT's operands, which the bin pass never reads.
 
 Counter and interrupt events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -792,11 +842,11 @@ Assertion                           Module              Property
 ==================================  ==================  ====================================================================================
 ``pipeline_closed_idle_a``          ``cbd_top``         with no context busy and no init, retire, finishing or release, the ``sched``,
                                                         ``front``, ``back``, ``sync`` and ``record`` enables are low
-``<channel>_clocked_a``             ``cbd_top``         every transfer, pulse and event of the channel table below falls in a cycle in
-                                                        which the sender and the receiver (domain or bank) are enabled
+``<channel>_clocked_a``             ``cbd_top``,        every transfer, pulse and event of the channel table below falls in a cycle in
+                                    ``cbd_scanner``     which the sender and the receiver (domain or bank) are enabled
 ``<unit>_quiet_a``                  each gated unit     with the active term low and no input valid or pulse, the unit gives no RAM enable,
                                                         no output valid, no pulse and no event, and its active term is low in the next
-                                                        cycle (``scan`` and ``alloc`` included)
+                                                        cycle (``scan``, ``alloc``, ``fft`` and ``bins`` included)
 ``<bank>_in_domain_a``              each gated unit     a bank enable or RAM enable implies the enable of the unit's domain
 ``<bank>_write_covered_a``          each bank           the bank's write implies its gate enable
 ``<bank>_hold_a``                   each bank           in a run with the gates open, a bank whose write is low keeps its value
@@ -805,6 +855,11 @@ Assertion                           Module              Property
 ``<unit>_ready_enabled_a``          each unit with a    a transfer into the unit falls in a cycle with ``en_q`` high
                                     registered enable
 ``reset_closed_a``                  ``cbd_top``         while ``rst_n`` is low every enable is low
+``fft_product_a``                   ``cbd_scanner``     while ``fft`` is open the FFT takes the product of its own operands of that cycle
+``bins_product_a``                  ``cbd_scanner``     where the bin pass reads ``bins_product_q``, it holds the product of the bin
+                                                        pass's operands of the cycle before, loaded with ``bins`` open in ``EngineBins``
+``frame_held_a``                    ``cbd_scanner``     the engine's frame registers hold from the edge after ``start`` to the end of
+                                                        the bin pass
 ==================================  ==================  ====================================================================================
 
 =============================  ==========================  ====================================================
@@ -813,7 +868,7 @@ Channel assertion              From, to                    Signals
 ``init_clocked_a``             allocator, scheduler        ``init_valid``, ``init_ready``
 ``job_clocked_a``              scheduler, front            ``job_valid``, ``job_ready``
 ``fetch_clocked_a``            front, ring                 ``fetch_req_valid``, ``fetch_req_ready``, ``fetch_rsp_valid``
-``scan_read_clocked_a``        scanner engine, ring        ``scan_req_valid``, ``scan_req_ready``, ``scan_rsp_valid``
+``scan_read_clocked_a``        scanner FFT, ring           ``scan_req_valid``, ``scan_req_ready``, ``scan_rsp_valid``
 ``front_beat_clocked_a``       front, back                 ``front_valid``, ``front_ready``
 ``freq_update_clocked_a``      back, front                 ``freq_update``
 ``back_beat_clocked_a``        back, frame sync            ``back_valid``, ``back_ready``
@@ -831,9 +886,14 @@ Channel assertion              From, to                    Signals
 ``scan_events_clocked_a``      scanner, registers          ``scan_frame_event``, ``scan_late_event``
 ``slip_clocked_a``             record unit, registers      ``slip``
 ``record_event_clocked_a``     record unit, registers      ``record_event``
+``fft_done_clocked_a``         FFT, bin pass               ``fft_done``
+``push_clocked_a``             bin pass, peak FIFO         ``push_valid``
+``bins_done_clocked_a``        bin pass, frame control     the bin pass's done (``frame_event_o``)
 =============================  ==========================  ====================================================
 
 The ring and the APB side of ``cbd_regs`` stay on ``clk_i`` and count as enabled in every cycle.
+
+The scanner's engine counts as enabled for a channel only where the half that drives it is enabled too. ``scan_read_clocked_a`` holds the ring reads against the ``engine`` and ``fft`` enables, and ``scan_events_clocked_a`` holds the frame event against ``engine`` and ``bins``. The last three channels of the table lie inside the scanner. They, the quiet checks of ``fft`` and ``bins`` and ``fft_ram_in_domain_a`` (an FFT RAM access by either half implies that half's enable and the engine enable) are in ``cbd_scanner``, which has ``engine_q`` and ``clk_i``, so they are sampled in every cycle and not only on the edges that a gate passes.
 
 A channel check holds each valid, not only each transfer, against both enables, because a valid held against a low ready keeps its sender's active term high. The hold checks catch a beat or a write that a closed gate would lose. They can only fail in a run that forces ``gate_test_en`` high, which ``test-top-capacity-open``, ``test-top-noise-open``, the ``test-top-banks-open-*`` runs and the last pass of ``test-regs`` do from the testbench. The bank hold checks are compiled only in the bank runs (``CBD_GATES_OPEN``), because the checks on every bank and flop RAM row took about two fifths of the CPU time of ``test-top-moderate``. The records and counters of the open runs must match the model as in the gated runs, and the records of the first two must equal those of the gated run word for word, so a result that depends on a gate shows there. A bank whose gate takes the write itself has no ``<bank>_write_covered_a``, because that check could not fail. The allocator checks instead that ``entry_write[e]`` is high in every step in which the next-state logic changes entry e (``tone_entry_write_complete_a``). ``cbd_top`` checks that the banks of the scheduler, the front and the matched filter open only while their unit's domain is open (``<unit>_banks_in_domain_a``), and the allocator does the same for its tone entries. Cover points in ``cbd_top`` mark an init token in the cycle after the last release, a release while frame sync offers another finish, a finish refused by the record queue, a DDS update and a lock pulse while their receiver is inactive, and a reset while a record is sent. The simulator reports no cover results, so no test counts them there. ``test-top-wake`` reaches the first case by construction and checks it.
 
