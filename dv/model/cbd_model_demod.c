@@ -36,8 +36,10 @@
 enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
 enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
 
-/* half the magnitude of a window of preamble at the nominal amplitude, by mode */
-static const int64_t TIMING_THRESHOLD[3] = {53960, 76314, 38157};
+/* the two magnitudes of a window of preamble at the nominal amplitude, halved, by mode */
+static const int64_t TIMING_THRESHOLD[3] = {107921, 107921, 76314};
+/* where the alternating component belongs after derotation, 2^-20 turn */
+static const int64_t TIMING_DIRECTION[3] = {0, 1 << 17, 0};
 
 /* WINDOWS PER RATE, IN SYMBOLS FROM THE START SAMPLE */
 typedef struct rate_plan {
@@ -106,8 +108,11 @@ struct cbd_demod {
   /* timing acquisition */
   int timed;
   int timing_close; /* a step with k mod 16 = 15 ran in this job */
-  int32_t timing_c;
-  int32_t timing_s;
+  int32_t timing_ci;
+  int32_t timing_cq;
+  int32_t timing_si;
+  int32_t timing_sq;
+  int32_t nu_saved; /* nu at the previous close */
 
   /* frame sync */
   int finished;
@@ -718,11 +723,11 @@ static void back_step(cbd_demod *d) {
 
   /* timing window */
   if (!d->timed) {
-    int x = d->mode == MODE_QPSK ? di + dq : di;
-    int mx = d->mode == MODE_QPSK ? mdi + mdq : mdi;
     int sign = (k & 1) ? -1 : 1;
-    d->timing_c = (int32_t)wrap((int64_t)d->timing_c + sign * x, 24);
-    d->timing_s = (int32_t)wrap((int64_t)d->timing_s + sign * mx, 24);
+    d->timing_ci = (int32_t)wrap((int64_t)d->timing_ci + sign * di, 24);
+    d->timing_cq = (int32_t)wrap((int64_t)d->timing_cq + sign * dq, 24);
+    d->timing_si = (int32_t)wrap((int64_t)d->timing_si + sign * mdi, 24);
+    d->timing_sq = (int32_t)wrap((int64_t)d->timing_sq + sign * mdq, 24);
     if (k % TIMING_WINDOW == TIMING_WINDOW - 1) d->timing_close = 1;
   }
 
@@ -797,30 +802,45 @@ static void estimate_phase(cbd_demod *d) {
   record->field[CBD_OBS_THETA] = d->theta;
 }
 
-/* The angle of (C, S) is a quarter of the timing error in half turns. A whole symbol only moves the UW, so the
-   angle is taken modulo half a turn and the correction stays within 2 MF samples. */
+/* With C = c u and S = s u, C + jS and C - jS turn by +-atan(s / c) about u. The difference of their angles is
+   twice the timing phase and the sum twice the direction of u, both modulo a turn, so the timing is taken modulo a
+   symbol and the carrier modulo half a turn. */
 static void estimate_timing(cbd_demod *d) {
-  uint32_t angle;
-  int64_t magnitude;
+  uint32_t alpha, beta;
+  int64_t m1, m2;
   int64_t correction = 0;
+  int64_t turn = 0;
 
-  cordic(d->timing_c, d->timing_s, &angle, &magnitude);
-  if (magnitude >= TIMING_THRESHOLD[d->mode]) {
-    correction = asr(wrap(angle, 19), 1);
+  cordic((int64_t)d->timing_ci - d->timing_sq, (int64_t)d->timing_cq + d->timing_si, &alpha, &m1);
+  cordic((int64_t)d->timing_ci + d->timing_sq, (int64_t)d->timing_cq - d->timing_si, &beta, &m2);
+  if (m1 + m2 >= TIMING_THRESHOLD[d->mode]) {
+    int64_t difference = wrap((int64_t)alpha - beta, 20);
+    int64_t sum = wrap((int64_t)alpha + beta, 20);
+    correction = asr(difference, 2);
+    turn = wrap(asr(sum, 1) - TIMING_DIRECTION[d->mode], 19);
     d->tau -= (uint32_t)correction;
+    d->theta += (uint32_t)turn << 12;
+    d->nu = d->nu_saved;
     d->timed = 1;
   }
+  d->nu_saved = d->nu;
 
   obs_record *record = obs_add(d, CBD_OBS_TIMING);
-  record->field[CBD_OBS_I] = d->timing_c;
-  record->field[CBD_OBS_Q] = d->timing_s;
-  record->field[CBD_OBS_ANGLE] = angle;
-  record->field[CBD_OBS_MAGNITUDE] = magnitude;
+  record->field[CBD_OBS_I] = d->timing_ci;
+  record->field[CBD_OBS_Q] = d->timing_cq;
+  record->field[CBD_OBS_INDEX] = d->timing_si;
+  record->field[CBD_OBS_WORD] = d->timing_sq;
+  record->field[CBD_OBS_ANGLE] = alpha;
+  record->field[CBD_OBS_SHIFT] = beta;
+  record->field[CBD_OBS_MAGNITUDE] = m1 + m2;
   record->field[CBD_OBS_TIMED] = d->timed;
   record->field[CBD_OBS_TAU] = correction;
+  record->field[CBD_OBS_THETA] = turn;
 
-  d->timing_c = 0;
-  d->timing_s = 0;
+  d->timing_ci = 0;
+  d->timing_cq = 0;
+  d->timing_si = 0;
+  d->timing_sq = 0;
   d->timing_close = 0;
 }
 
