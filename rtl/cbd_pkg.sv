@@ -182,6 +182,7 @@ package cbd_pkg;
     logic [SymbolW-1:0]  index;  // symbol number from the start sample
     iq_t                 value;  // derotated, normalized Q12
     logic [31:0]         tau;  // timing state of the step, Q16.16 MF samples
+    logic                timed;  // timing set before the step (BackSymbol)
     logic [PhaseW-1:0]   freq;  // DDS word in use (BackJobEnd)
   } back_beat_t;
 
