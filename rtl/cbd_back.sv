@@ -53,11 +53,14 @@ module cbd_back #(
 
   localparam int unsigned BaseWords = 10;
   localparam int unsigned EstWords = 11;
+  localparam int unsigned AcqWords = 2;  // timing sums, over the first estimate words
+  localparam int unsigned TimingSumW = 24;
   localparam int unsigned LoopCfgW = $bits(loop_cfg_t);
   localparam int unsigned IqW = $bits(iq_t);
   localparam int unsigned BaseBits = StartW + 4 + LoopCfgW + PhaseW + 1 + 32 + 24 + PhaseW + 32 +
-                                     GainW + SymbolW + 2 + 2 * MfW + KeptSamples * IqW;
+                                     GainW + SymbolW + 2 + 2 * MfW + KeptSamples * IqW + 1;
   localparam int unsigned EstBits = Lags * IqW + 2 * 64 + 2 * 19;
+  localparam int unsigned AcqBits = 4 * TimingSumW + 32;
 
   // Word 0 holds the fields needed to plan the rest of the load
   typedef struct packed {
@@ -73,6 +76,7 @@ module cbd_back #(
     logic [PhaseW-1:0]                   theta;
     logic signed [23:0]                  iota;
     logic [31:0]                         tau;
+    logic                                timed;        // timing set
     logic                                loop_on;
     logic [PhaseW-1:0]                   freq;         // DDS word in use
     loop_cfg_t                           loops;
@@ -91,6 +95,15 @@ module cbd_back #(
     iq_t [Lags-1:0]                    recent;  // v[k-1] in [0]
   } est_t;
 
+  // Until the timing is set the estimate words are free, and the first of them hold the sums
+  typedef struct packed {
+    logic signed [31:0]           nu_saved;  // nu0, nu at the last close
+    logic signed [TimingSumW-1:0] sq;
+    logic signed [TimingSumW-1:0] si;
+    logic signed [TimingSumW-1:0] cq;
+    logic signed [TimingSumW-1:0] ci;
+  } acq_t;
+
   typedef struct packed {
     est_t  est;
     base_t base;
@@ -98,6 +111,10 @@ module cbd_back #(
 
   if ($bits(base_t) != BaseWords * WordW || $bits(est_t) != EstWords * WordW) begin : g_layout_error
     $error("cbd_back: state layout does not fill whole words");
+  end
+
+  if ($bits(acq_t) != AcqWords * WordW) begin : g_acq_layout_error
+    $error("cbd_back: timing sums do not fill whole words");
   end
 
   state_t state_q;
@@ -116,6 +133,7 @@ module cbd_back #(
     StCarrier,
     StUpdate,
     StEmit,
+    StTiming,
     StJobEnd,
     StStore
   } state_e;
@@ -135,6 +153,7 @@ module cbd_back #(
   logic       [         3:0] steps_q;
   logic       [        31:0] step_tau_q;
   logic       [ SymbolW-1:0] step_index_q;
+  logic                      close_q;  // a step closed a timing window
   logic                      step_first_q;  // the step gives no symbol
   back_beat_t                symbol_q;
   logic       [Contexts-1:0] locked_q;
@@ -191,7 +210,7 @@ module cbd_back #(
   logic                          step_start;
   logic                          step_done;
   iq_t                           d;
-  logic signed [        MfW-1:0] mdq;
+  iq_t                           md;
   logic                          ui_neg;
   logic                          uq_neg;
   logic        [     PhaseW-1:0] theta_next;
@@ -215,6 +234,16 @@ module cbd_back #(
   logic        [     PhaseW-1:0] freq_delta;
   logic                          loop_begin;
   logic        [      GainW-1:0] gain_start;
+  logic                          timing_start;
+  logic                          timing_done;
+  logic                          timing_set;
+  logic signed [           31:0] tau_step;
+  logic        [     PhaseW-1:0] theta_step;
+  acq_t                          acq;
+  acq_t                          acq_next;
+  acq_t                          acq_closed;  // sums cleared, nu saved
+
+  assign acq = acq_t'(state_q.est[AcqBits-1:0]);
 
   assign mf_z_valid = beat_valid_i && beat_i.is_data && (st_q != StIdle);
 
@@ -237,6 +266,7 @@ module cbd_back #(
       .hist_valid_i  (state_q.base.hist_valid),
       .j_first_i     (j_first),
       .tracking_i    (tracking_q),
+      .timed_i       (state_q.base.timed),
       .loops_i       (state_q.base.loops),
       .z_valid_i     (mf_z_valid),
       .z_ready_o     (mf_z_ready),
@@ -260,7 +290,7 @@ module cbd_back #(
       .step_start_i  (step_start),
       .step_done_o   (step_done),
       .d_o           (d),
-      .mdq_o         (mdq),
+      .md_o          (md),
       .ui_neg_o      (ui_neg),
       .uq_neg_o      (uq_neg),
       .theta_o       (theta_next),
@@ -289,7 +319,16 @@ module cbd_back #(
       .freq_we_o     (freq_we),
       .freq_delta_o  (freq_delta),
       .loop_start_o  (loop_begin),
-      .gain_o        (gain_start)
+      .gain_o        (gain_start),
+      .timing_start_i(timing_start),
+      .ci_i          (acq.ci),
+      .cq_i          (acq.cq),
+      .si_i          (acq.si),
+      .sq_i          (acq.sq),
+      .timing_done_o (timing_done),
+      .timing_set_o  (timing_set),
+      .tau_step_o    (tau_step),
+      .theta_step_o  (theta_step)
   );
 
   // STATE RAM
@@ -299,8 +338,19 @@ module cbd_back #(
   logic [   WordW-1:0] ram_rdata;
   logic [   WordW-1:0] ram_wdata;
   logic [WordIdxW-1:0] words;  // words of this job's load and store
+  logic                acquiring;
 
-  assign words = est_job_q ? WordIdxW'(BaseWords + EstWords) : WordIdxW'(BaseWords);
+  // The flags come from word 2 and have landed before the first word past the base is due
+  assign acquiring = state_q.base.loop_on && !state_q.base.timed;
+  always_comb begin
+    if (est_job_q) begin
+      words = WordIdxW'(BaseWords + EstWords);
+    end else if (acquiring) begin
+      words = WordIdxW'(BaseWords + AcqWords);
+    end else begin
+      words = WordIdxW'(BaseWords);
+    end
+  end
 
   always_comb begin
     ram_en = 1'b0;
@@ -356,6 +406,28 @@ module cbd_back #(
   assign interp_start = (st_q == StStepCheck) && step_due;
   assign step_start = (st_q == StInterp) && interp_done;
   assign update_start = (st_q == StCarrier) && step_done;
+  assign timing_start = (st_q == StStepCheck) && !step_due && close_q;
+
+  always_comb begin
+    acq_closed          = '0;
+    acq_closed.nu_saved = state_q.base.nu;
+  end
+
+  // Alternating sums of the window, (-1)^k times the derotated on-time and midpoint values
+  always_comb begin
+    acq_next = acq;
+    if (state_q.base.step[0]) begin
+      acq_next.ci = acq.ci - TimingSumW'(d.i);
+      acq_next.cq = acq.cq - TimingSumW'(d.q);
+      acq_next.si = acq.si - TimingSumW'(md.i);
+      acq_next.sq = acq.sq - TimingSumW'(md.q);
+    end else begin
+      acq_next.ci = acq.ci + TimingSumW'(d.i);
+      acq_next.cq = acq.cq + TimingSumW'(d.q);
+      acq_next.si = acq.si + TimingSumW'(md.i);
+      acq_next.sq = acq.sq + TimingSumW'(md.q);
+    end
+  end
 
   // Initial state of a burst
   state_t init_state;
@@ -378,10 +450,11 @@ module cbd_back #(
     symbol_beat.tok   = tok_q;
     symbol_beat.index = step_index_q;
     symbol_beat.tau   = step_tau_q;
+    symbol_beat.timed = state_q.base.timed;
     symbol_beat.value = d;
     if (oqpsk) begin
       symbol_beat.value.i = state_q.base.di_prev;
-      symbol_beat.value.q = mdq;
+      symbol_beat.value.q = md.q;
     end
   end
 
@@ -402,6 +475,7 @@ module cbd_back #(
       steps_q      <= '0;
       step_tau_q   <= '0;
       step_index_q <= '0;
+      close_q      <= 1'b0;
       step_first_q <= 1'b0;
       symbol_q     <= '0;
       locked_q     <= '0;
@@ -459,6 +533,7 @@ module cbd_back #(
         state_q.base.dq_prev     <= '0;
         state_q.base.di_prev     <= '0;
         state_q.base.loop_on     <= 1'b1;
+        state_q.est[AcqBits-1:0] <= '0;
       end
       if (step_done) begin
         state_q.base.theta <= theta_next;
@@ -473,6 +548,10 @@ module cbd_back #(
         state_q.base.uq_prev_neg <= Cfg.enable_qpsk && uq_neg;
         state_q.base.dq_prev     <= Cfg.enable_qpsk ? d.q : '0;
         state_q.base.di_prev     <= Cfg.enable_qpsk ? d.i : '0;
+        if (!state_q.base.timed) begin
+          state_q.est[AcqBits-1:0] <= acq_next;
+          close_q                  <= close_q || (state_q.base.step[3:0] == 4'hf);
+        end
       end
 
       case (st_q)
@@ -530,6 +609,7 @@ module cbd_back #(
             freq_end_q <= (freq_last >= j_first && freq_last <= j_last);
             phase_end_q <= (phase_last >= j_first && phase_last <= j_last);
             steps_q <= '0;
+            close_q <= 1'b0;
           end
           if (planned_q && !ram_en && !rdata_due_q) begin
             st_q <= StFilter;
@@ -555,7 +635,25 @@ module cbd_back #(
                                                        : SymbolW'(fast ? 120 : 90));
             step_first_q <= oqpsk && (state_q.base.step == '0);
             st_q <= StInterp;
+          end else if (close_q) begin
+            st_q <= StTiming;
           end else begin
+            st_q <= StJobEnd;
+          end
+        end
+
+        // The corrections go to the state stored for the next job. nu0 takes nu after the set
+        // test, so a set restores nu from the close before.
+        StTiming: begin
+          if (timing_done) begin
+            if (timing_set) begin
+              state_q.base.tau   <= state_q.base.tau - tau_step;
+              state_q.base.theta <= state_q.base.theta + theta_step;
+              state_q.base.nu    <= acq.nu_saved;
+              state_q.base.timed <= 1'b1;
+            end
+            state_q.est[AcqBits-1:0] <= acq_closed;
+            close_q <= 1'b0;
             st_q <= StJobEnd;
           end
         end
@@ -677,6 +775,21 @@ module cbd_back #(
   filter_only_in_job_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mf_busy |-> st_q inside {StLoad, StFilter})
   else $error("cbd_back: matched filter busy outside a job");
+
+  close_before_set_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timing_start |-> !state_q.base.timed)
+  else $error("cbd_back: timing window closed after the timing was set");
+
+  window_starts_clear_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   update_done && !state_q.base.timed && state_q.base.step[3:0] == '0 |->
+                   acq.ci == '0 && acq.cq == '0 && acq.si == '0 && acq.sq == '0)
+  else $error("cbd_back: timing window starts from sums that were not cleared");
+
+  timed_only_on_symbols_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   beat_valid_o && beat_o.kind != BackSymbol |-> !beat_o.timed)
+  else $error("cbd_back: timed flag on a beat that is not a symbol");
 
   freq_update_at_job_end_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) freq_update_o |-> st_q == StFinish)

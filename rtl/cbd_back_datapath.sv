@@ -12,7 +12,8 @@ module cbd_back_datapath #(
     localparam int unsigned MfW = cbd_pkg::MfW,
     localparam int unsigned PhaseW = cbd_pkg::PhaseW,
     localparam int unsigned GainW = cbd_pkg::GainW,
-    localparam int unsigned SymbolW = cbd_pkg::SymbolW
+    localparam int unsigned SymbolW = cbd_pkg::SymbolW,
+    localparam int unsigned TimingSumW = 24
 ) (
     input logic clk_i,
     input logic free_clk_i,  // feeds the bank gates
@@ -28,6 +29,7 @@ module cbd_back_datapath #(
     input logic hist_valid_i,
     input logic [IndexW-1:0] j_first_i,
     input logic tracking_i,
+    input logic timed_i,  // timing set before this job
     input loop_cfg_t loops_i,
     // Decimated samples of the job
     input logic z_valid_i,
@@ -54,7 +56,7 @@ module cbd_back_datapath #(
     input logic step_start_i,
     output logic step_done_o,
     output iq_t d_o,
-    output logic signed [MfW-1:0] mdq_o,  // Q of the derotated midpoint value
+    output iq_t md_o,  // derotated midpoint value
     output logic ui_neg_o,
     output logic uq_neg_o,
     output logic [PhaseW-1:0] theta_o,
@@ -85,7 +87,17 @@ module cbd_back_datapath #(
     output logic freq_we_o,
     output logic [PhaseW-1:0] freq_delta_o,
     output logic loop_start_o,
-    output logic [GainW-1:0] gain_o
+    output logic [GainW-1:0] gain_o,
+    // Timing estimate at the end of a job
+    input logic timing_start_i,
+    input logic signed [TimingSumW-1:0] ci_i,
+    input logic signed [TimingSumW-1:0] cq_i,
+    input logic signed [TimingSumW-1:0] si_i,
+    input logic signed [TimingSumW-1:0] sq_i,
+    output logic timing_done_o,
+    output logic timing_set_o,
+    output logic signed [31:0] tau_step_o,
+    output logic [PhaseW-1:0] theta_step_o
 );
 
   localparam int unsigned MulAW = 25;
@@ -198,7 +210,7 @@ module cbd_back_datapath #(
 
   iq_t md;
 
-  assign mdq_o = md.q;
+  assign md_o = md;
 
   iq_t                   kept_in   [KeptSamples];
   iq_t                   kept_out  [KeptSamples];
@@ -236,6 +248,7 @@ module cbd_back_datapath #(
       .tau_i         (tau_i),
       .iota_i        (iota_i),
       .tracking_i    (tracking_i),
+      .timed_i       (timed_i),
       .gain_i        (gain_i),
       .gains_i       (loops_i.timing),
       .interp_start_i(interp_start_i),
@@ -326,6 +339,15 @@ module cbd_back_datapath #(
       .freq_delta_o  (freq_delta_o),
       .loop_start_o  (loop_start_o),
       .gain_o        (gain_o),
+      .timing_start_i(timing_start_i),
+      .ci_i          (ci_i),
+      .cq_i          (cq_i),
+      .si_i          (si_i),
+      .sq_i          (sq_i),
+      .timing_done_o (timing_done_o),
+      .timing_set_o  (timing_set_o),
+      .tau_step_o    (tau_step_o),
+      .theta_step_o  (theta_step_o),
       .mul_req_o     (car_req),
       .mul0_a_o      (car_a0),
       .mul0_b_o      (car_b0),

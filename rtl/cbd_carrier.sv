@@ -13,7 +13,8 @@ module cbd_carrier #(
     localparam int unsigned AccW = 64,
     localparam int unsigned SumW = 19,
     localparam int unsigned GainW = cbd_pkg::GainW,
-    localparam int unsigned PhaseW = cbd_pkg::PhaseW
+    localparam int unsigned PhaseW = cbd_pkg::PhaseW,
+    localparam int unsigned TimingSumW = 24
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -69,6 +70,16 @@ module cbd_carrier #(
     output logic [PhaseW-1:0] freq_delta_o,
     output logic loop_start_o,
     output logic [GainW-1:0] gain_o,
+    // Timing estimate at the end of a job
+    input logic timing_start_i,
+    input logic signed [TimingSumW-1:0] ci_i,
+    input logic signed [TimingSumW-1:0] cq_i,
+    input logic signed [TimingSumW-1:0] si_i,
+    input logic signed [TimingSumW-1:0] sq_i,
+    output logic timing_done_o,
+    output logic timing_set_o,
+    output logic signed [31:0] tau_step_o,
+    output logic [PhaseW-1:0] theta_step_o,
     // Shared multipliers
     output logic mul_req_o,
     output logic signed [MulAW-1:0] mul0_a_o,
@@ -505,6 +516,7 @@ module cbd_carrier #(
       .rst_ni        (rst_ni),
       .fast_i        (fast),
       .quadrature_i  (quadrature),
+      .offset_i      (offset_q),
       .r_re_i        (r_re_i),
       .r_im_i        (r_im_i),
       .p_re_i        (p_re_i),
@@ -517,7 +529,16 @@ module cbd_carrier #(
       .freq_delta_o  (freq_delta_o),
       .loop_start_o  (loop_start),
       .gain_o        (gain_o),
-      .theta_start_o (theta_start)
+      .theta_start_o (theta_start),
+      .timing_start_i(timing_start_i),
+      .ci_i          (ci_i),
+      .cq_i          (cq_i),
+      .si_i          (si_i),
+      .sq_i          (sq_i),
+      .timing_done_o (timing_done_o),
+      .timing_set_o  (timing_set_o),
+      .tau_step_o    (tau_step_o),
+      .theta_step_o  (theta_step_o)
   );
 
   assign loop_start_o = loop_start;

@@ -1,10 +1,11 @@
-// Frequency, phase and amplitude estimates at the end of a job, with the CORDIC and the divider.
+// Frequency, phase, amplitude and timing estimates at the end of a job, with the CORDIC and the divider.
 
 module cbd_carrier_estimate #(
-    localparam int unsigned AccW   = 64,
-    localparam int unsigned SumW   = 19,
-    localparam int unsigned GainW  = cbd_pkg::GainW,
-    localparam int unsigned PhaseW = cbd_pkg::PhaseW
+    localparam int unsigned AccW = 64,
+    localparam int unsigned SumW = 19,
+    localparam int unsigned GainW = cbd_pkg::GainW,
+    localparam int unsigned PhaseW = cbd_pkg::PhaseW,
+    localparam int unsigned TimingSumW = 24
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -12,6 +13,7 @@ module cbd_carrier_estimate #(
     // verilator lint_on SYNCASYNCNET
     input logic fast_i,  // 4,800 baud
     input logic quadrature_i,  // QPSK or OQPSK
+    input logic offset_i,  // OQPSK
     input logic signed [AccW-1:0] r_re_i,
     input logic signed [AccW-1:0] r_im_i,
     input logic signed [SumW-1:0] p_re_i,
@@ -24,7 +26,17 @@ module cbd_carrier_estimate #(
     output logic [PhaseW-1:0] freq_delta_o,
     output logic loop_start_o,
     output logic [GainW-1:0] gain_o,
-    output logic [PhaseW-1:0] theta_start_o
+    output logic [PhaseW-1:0] theta_start_o,
+    // Timing estimate from the alternating sums of a window
+    input logic timing_start_i,
+    input logic signed [TimingSumW-1:0] ci_i,
+    input logic signed [TimingSumW-1:0] cq_i,
+    input logic signed [TimingSumW-1:0] si_i,
+    input logic signed [TimingSumW-1:0] sq_i,
+    output logic timing_done_o,
+    output logic timing_set_o,
+    output logic signed [31:0] tau_step_o,  // subtracted from tau
+    output logic [PhaseW-1:0] theta_step_o  // added to theta
 );
 
   localparam int unsigned CordicInW = 24;
@@ -33,6 +45,11 @@ module cbd_carrier_estimate #(
   localparam int unsigned FitW = 23;  // R is scaled into this signed width
   localparam logic [31:0] GainNumerator = 32'd3536390726;
   localparam int unsigned ScaleK = 7710;  // 4,800 baud, half of it at 2,400
+  localparam int unsigned MagSumW = CordicWorkW + 1;
+  localparam logic signed [MagSumW-1:0] TimingThreshold = MagSumW'(107921);  // Tt, BPSK and QPSK
+  localparam logic signed [MagSumW-1:0] TimingThresholdOqpsk = MagSumW'(76314);
+  localparam logic [AngleW-2:0] QpskDirection = (AngleW - 1)'(1) << 17;  // u0, an eighth of a turn
+  localparam logic signed [31:0] StepLimit = 32'sd131072;  // two MF samples in tau
 
   // Smallest signed width that holds the value
   function automatic logic [6:0] signed_width(logic signed [AccW-1:0] value);
@@ -55,6 +72,9 @@ module cbd_carrier_estimate #(
     FinFreqScale,
     FinPhaseAngle,
     FinPhaseDivide,
+    FinTimingFirst,
+    FinTimingAlpha,
+    FinTimingBeta,
     FinDone
   } fin_state_e;
 
@@ -96,6 +116,8 @@ module cbd_carrier_estimate #(
   assign scaled_re = r_re_i >>> shift_q;
   assign scaled_im = r_im_i >>> shift_q;
 
+  // The timing vectors (CI - SQ, CQ + SI) and (CI + SQ, CQ - SI) share the fit registers, the
+  // second loaded as the first enters the CORDIC
   always_ff @(posedge clk_i) begin
     if (fin_state_q == FinFreqWidth) begin
       shift_q <= shift;
@@ -104,13 +126,23 @@ module cbd_carrier_estimate #(
       fit_re_q <= CordicInW'(scaled_re);
       fit_im_q <= CordicInW'(scaled_im);
     end
+    if (fin_state_q == FinIdle && timing_start_i) begin
+      fit_re_q <= ci_i - sq_i;
+      fit_im_q <= cq_i + si_i;
+    end
+    if (fin_state_q == FinTimingFirst) begin
+      fit_re_q <= ci_i + sq_i;
+      fit_im_q <= cq_i - si_i;
+    end
   end
 
   always_comb begin
     cordic_start = 1'b0;
     cordic_x     = fit_re_q;
     cordic_y     = fit_im_q;
-    if (fin_state_q == FinFreqStart) begin
+    if (fin_state_q == FinFreqStart || fin_state_q == FinTimingFirst) begin
+      cordic_start = 1'b1;
+    end else if (fin_state_q == FinTimingAlpha && cordic_done) begin
       cordic_start = 1'b1;
     end else if (fin_state_q == FinIdle && finish_start_i && !freq_end_i && phase_end_i) begin
       cordic_start = 1'b1;
@@ -163,6 +195,62 @@ module cbd_carrier_estimate #(
       .quotient_o(quotient)
   );
 
+  // TIMING ESTIMATE
+
+  logic        [ AngleW-1:0] alpha_q;
+  logic signed [MagSumW-1:0] m1_q;
+  logic signed [MagSumW-1:0] magnitude_sum;
+  logic        [ AngleW-1:0] angle_difference;
+  logic        [ AngleW-1:0] angle_sum;
+  logic        [ AngleW-2:0] direction;
+  logic signed [       31:0] tau_step;
+  logic        [ PhaseW-1:0] theta_step;
+  logic                      timing_set;
+  logic                      timing_done_q;
+  logic                      timing_set_q;
+  logic signed [       31:0] tau_step_q;
+  logic        [ PhaseW-1:0] theta_step_q;
+
+  always_ff @(posedge clk_i) begin
+    if (fin_state_q == FinTimingAlpha && cordic_done) begin
+      alpha_q <= angle;
+      m1_q    <= MagSumW'(magnitude);
+    end
+  end
+
+  // beta and m2 are the CORDIC outputs of the second vector
+  assign magnitude_sum = m1_q + MagSumW'(magnitude);
+  assign timing_set = magnitude_sum >= (offset_i ? TimingThresholdOqpsk : TimingThreshold);
+  assign angle_difference = alpha_q - angle;
+  assign angle_sum = alpha_q + angle;
+  assign tau_step = 32'($signed(angle_difference)) >>> 2;
+  assign direction = angle_sum[AngleW-1:1] - ((quadrature_i && !offset_i) ? QpskDirection : '0);
+  assign theta_step = PhaseW'($signed(direction)) << 12;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_done_q <= 1'b0;
+      timing_set_q  <= 1'b0;
+      tau_step_q    <= '0;
+      theta_step_q  <= '0;
+    end else begin
+      timing_done_q <= 1'b0;
+      if (fin_state_q == FinTimingBeta && cordic_done) begin
+        timing_done_q <= 1'b1;
+        timing_set_q  <= timing_set;
+        tau_step_q    <= tau_step;
+        theta_step_q  <= theta_step;
+      end
+    end
+  end
+
+  assign timing_done_o = timing_done_q;
+  assign timing_set_o  = timing_set_q;
+  assign tau_step_o    = tau_step_q;
+  assign theta_step_o  = theta_step_q;
+
+  // SEQUENCE
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fin_state_q   <= FinIdle;
@@ -186,6 +274,8 @@ module cbd_carrier_estimate #(
             end else begin
               fin_state_q <= FinDone;
             end
+          end else if (timing_start_i) begin
+            fin_state_q <= FinTimingFirst;
           end
         end
         FinFreqWidth: begin
@@ -220,6 +310,19 @@ module cbd_carrier_estimate #(
             fin_state_q  <= FinDone;
           end
         end
+        FinTimingFirst: begin
+          fin_state_q <= FinTimingAlpha;
+        end
+        FinTimingAlpha: begin
+          if (cordic_done) begin
+            fin_state_q <= FinTimingBeta;
+          end
+        end
+        FinTimingBeta: begin
+          if (cordic_done) begin
+            fin_state_q <= FinIdle;
+          end
+        end
         default: begin
           finish_done_q <= 1'b1;
           fin_state_q   <= FinIdle;
@@ -237,7 +340,7 @@ module cbd_carrier_estimate #(
 
   logic unused_bits;
   assign unused_bits = ^{scaled_re[AccW-1:CordicInW], scaled_im[AccW-1:CordicInW],
-                         correction[AngleW+13:PhaseW]};
+                         correction[AngleW+13:PhaseW], angle_sum[0]};
 
   // ASSERTIONS
 
@@ -254,6 +357,16 @@ module cbd_carrier_estimate #(
   divider_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start |-> !divide_busy)
   else $error("cbd_carrier_estimate: divider started while busy");
+
+  timing_start_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   timing_start_i |-> fin_state_q == FinIdle && !finish_start_i)
+  else $error("cbd_carrier_estimate: timing estimate started while busy");
+
+  timing_step_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   timing_done_o |-> tau_step_o >= -StepLimit && tau_step_o <= StepLimit)
+  else $error("cbd_carrier_estimate: timing correction beyond two MF samples");
 
   cordic_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_start |-> !cordic_busy)

@@ -29,6 +29,7 @@ module cbd_timing #(
     input logic [31:0] tau_i,
     input logic signed [23:0] iota_i,
     input logic tracking_i,  // UW lock seen before this job
+    input logic timed_i,  // timing set before this job
     input logic [cbd_pkg::GainW-1:0] gain_i,
     input gains_t gains_i,
     // Interpolation of a step
@@ -330,7 +331,9 @@ module cbd_timing #(
                                           mode_i == cbd_pkg::ModeOqpsk);
   assign term_i = zero_crossing(mdi_i, ui_prev_neg_i, ui_neg_i);
   assign term_q = quadrature ? zero_crossing(q_term_i, uq_prev_neg_i, uq_neg_i) : '0;
-  assign et_sum = et_zero_i ? '0 : term_i + term_q;
+  // The detector is not applied until the timing is set, so tau moves by exactly a symbol and iota
+  // stays at zero
+  assign et_sum = (et_zero_i || !timed_i) ? '0 : term_i + term_q;
 
   always_comb begin
     if (et_sum > (EtW + 2)'(2 ** (EtW - 1) - 1)) begin
@@ -430,6 +433,11 @@ module cbd_timing #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    w_valid_i |-> written_q < SlotW'(JobOutputs))
   else $error("cbd_timing: more MF samples than a job holds");
+
+  untimed_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   update_done_q && !timed_i |-> tau_q == tau_i + 32'h0004_0000 && iota_q == '0)
+  else $error("cbd_timing: tau moved by other than a symbol before the timing was set");
 
   window_in_job_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
