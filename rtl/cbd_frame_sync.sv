@@ -540,7 +540,8 @@ module cbd_frame_sync #(
               if (st_q.search[PosW-1:0] == PosW'(UwLen - 1)) begin
                 st_d.search[PosW] = 1'b1;
               end
-              if (st_d.search[PosW]) begin
+              // Beats from before the timing set fill the window unsearched
+              if (st_d.search[PosW] && beat_q.timed) begin
                 state_d = StCorrelate;
               end else begin
                 ring_write = 1'b1;
@@ -916,6 +917,15 @@ module cbd_frame_sync #(
   assert property (state_q == StSymbol && !st_q.locked && !st_q.finished |->
                    beat_q.index <= SymbolW'(st_q.uw_limit) + 1'b1)
   else $error("cbd_frame_sync: UW search of context %0d past the limit plus one", ctx_q);
+
+  untimed_unsearched_a :
+  assert property (state_q == StCorrelate && !st_q.locked |-> beat_q.timed)
+  else $error("cbd_frame_sync: UW search of context %0d on a beat before the timing set", ctx_q);
+
+  held_timed_a :
+  assert property (state_q == StSymbol && st_q.held |-> beat_q.timed)
+  else $error("cbd_frame_sync: candidate of context %0d held across a beat before the timing set",
+                ctx_q);
 
   before_q_in_run_a :
   assert property (before_due_q |-> state_q == StRun)

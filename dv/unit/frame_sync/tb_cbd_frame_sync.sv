@@ -505,7 +505,7 @@ module tb_cbd_frame_sync;
     m.dero_i.push_back(b.value.i);
     m.dero_q.push_back(b.value.q);
     if (!m.locked) begin
-      if (!model_search(ctx, burst, b)) return;
+      if (!b.timed || !model_search(ctx, burst, b)) return;
       m.take_reference(b);
     end else if (m.slipped(b)) begin
       watch_index[burst] = int'(b.index);
@@ -639,6 +639,7 @@ module tb_cbd_frame_sync;
     int extra;  // symbols after the burst's end
     int end_shift;  // beats by which a lock off the UW moves the end
     int uw_limit;
+    int untimed;  // leading symbol beats sent before the timing was set
     logic [31:0] uw;
     logic [7:0] uw_thr;
     logic [7:0] pilot_thr;
@@ -974,6 +975,7 @@ module tb_cbd_frame_sync;
         s.tok = make_token(TokJob, b.ctx, b);
         index = first + beat;
         s.index = SymbolW'(index);
+        s.timed = (beat >= b.untimed);
         slide = 0;
         for (int j = 0; j < b.slides; j++) begin
           if (beat - data_first >= b.slide_beat[j]) slide = b.slide_tau[j];
@@ -1074,6 +1076,7 @@ module tb_cbd_frame_sync;
     b.extra = 6;
     b.end_shift = 0;
     b.uw_limit = 288;
+    b.untimed = 0;
     b.uw = DefaultUw;
     b.uw_thr = 8'd80;
     b.pilot_thr = 8'd48;
@@ -1254,6 +1257,23 @@ module tb_cbd_frame_sync;
     bursts.push_back(b);
     b = default_burst("no uw, limit 201", 8, ModeBpsk, Rate2400);
     b.send_uw = 1'b0;
+    b.uw_limit = 201;
+    b = no_uw(b);
+    bursts.push_back(b);
+
+    // Timing set late: beats before it fill the window but are not searched. Set within the UW,
+    // the UW is still taken on its last beat. Set after it, the UW passes unseen and the burst
+    // ends at the limit. Never set, it ends there too.
+    b = default_burst("timing set within the uw", 9, ModeBpsk, Rate4800);
+    b.untimed = b.preamble + 31;
+    bursts.push_back(b);
+    b = default_burst("timing set after the uw", 10, Cfg.enable_qpsk ? ModeQpsk : ModeBpsk,
+                      Rate4800);
+    b.untimed = b.preamble + 32;
+    b = no_uw(b);
+    bursts.push_back(b);
+    b = default_burst("timing never set", 11, ModeBpsk, Rate2400);
+    b.untimed = 1 << 20;
     b.uw_limit = 201;
     b = no_uw(b);
     bursts.push_back(b);
