@@ -27,6 +27,14 @@ package cbd_back_model_pkg;
     return (value >= 64'h8000_0000) ? value - 64'h1_0000_0000 : value;
   endfunction
 
+  // value mod 2^width as a signed number
+  function automatic longint wrap_signed(longint value, int width);
+    longint span;
+    span  = longint'(1) <<< width;
+    value = value & (span - 1);
+    return (value >= (span >>> 1)) ? value - span : value;
+  endfunction
+
   function automatic longint sinq(int phase);
     int quadrant;
     int index;
@@ -96,6 +104,12 @@ package cbd_back_model_pkg;
   // Mean of an OQPSK rail half a symbol from its own strobe, c_trans
   localparam longint OqpskTransition = 1830;
 
+  // Timing acquisition: window length in steps, Tt by mode, u0 of QPSK
+  localparam int TimingWindow = 16;
+  localparam longint TimingThreshold = 107921;
+  localparam longint TimingThresholdOqpsk = 76314;
+  localparam longint QpskDirection = longint'(1) <<< 17;
+
   // PER-CONTEXT MODEL
 
   typedef struct {
@@ -123,12 +137,26 @@ package cbd_back_model_pkg;
     int ui_prev, uq_prev;
     longint dq_prev, di_prev;
 
+    // Timing acquisition
+    bit timed;
+    bit close;
+    longint ci, cq, si, sq;
+    longint nu_saved;
+
     // Results kept for the checks
     longint last_delta;
     longint last_angle;
     longint last_magnitude;
     int zero_reads;  // samples read outside the kept and the job's own samples
     int capped_jobs;  // jobs that stopped at the step limit with a step still due
+    int closes;
+    int set_job;  // job that set the timing, -1 before
+    longint set_magnitude;  // m1 + m2 of the last close
+    longint set_tau_step;  // da >>> 2 of the set
+    longint set_phi;  // phi of the set
+    longint set_nu_change;  // nu0 - nu at the set
+    int job_steps[int];  // loop steps by job index
+    bit close_jobs[int];  // jobs that closed a timing window
 
     function new(token_t tok, bit enable_qpsk);
       init_tok = tok;
@@ -141,6 +169,14 @@ package cbd_back_model_pkg;
       loop_on = 0;
       zero_reads = 0;
       capped_jobs = 0;
+      timed = 0;
+      close = 0;
+      closes = 0;
+      set_job = -1;
+      set_magnitude = 0;
+      set_tau_step = 0;
+      set_phi = 0;
+      set_nu_change = 0;
     endfunction
 
     function int freq_first();
@@ -240,7 +276,40 @@ package cbd_back_model_pkg;
       iota = 0;
       nu = 0;
       step = 0;
+      ci = 0;
+      cq = 0;
+      si = 0;
+      sq = 0;
+      nu_saved = 0;
       loop_on = 1;
+    endfunction
+
+    // Window close: the CORDIC of C + jS and C - jS, and the set when their magnitudes reach Tt
+    function void timing_estimate(int job_index);
+      longint alpha, beta, m1, m2;
+      longint da, sa, phi;
+      cordic(wrap_signed(ci - sq, 24), wrap_signed(cq + si, 24), alpha, m1);
+      cordic(wrap_signed(ci + sq, 24), wrap_signed(cq - si, 24), beta, m2);
+      closes++;
+      set_magnitude = m1 + m2;
+      if (m1 + m2 >= ((mode == ModeOqpsk) ? TimingThresholdOqpsk : TimingThreshold)) begin
+        da = wrap_signed(alpha - beta, 20);
+        sa = wrap_signed(alpha + beta, 20);
+        phi = wrap_signed((sa >>> 1) - ((mode == ModeQpsk) ? QpskDirection : 0), 19);
+        tau = wrap32(tau - (da >>> 2));
+        theta = wrap32(theta + (phi <<< 12));
+        set_tau_step = da >>> 2;
+        set_phi = phi;
+        set_nu_change = nu_saved - nu;
+        set_job = job_index;
+        nu = nu_saved;
+        timed = 1;
+      end
+      nu_saved = nu;
+      ci = 0;
+      cq = 0;
+      si = 0;
+      sq = 0;
     endfunction
 
     function cplx_t normalize_derotate(cplx_t sample, longint phase32);
@@ -324,7 +393,8 @@ package cbd_back_model_pkg;
           ec = d.q * ui;
         end
       endcase
-      if (step == 0 || (mode == ModeOqpsk && step == 1)) et = 0;
+      // The detector is not applied until the timing is set
+      if (step == 0 || (mode == ModeOqpsk && step == 1) || !timed) et = 0;
       et = sat(et, 16);
       ec = sat(ec, 16);
 
@@ -338,6 +408,7 @@ package cbd_back_model_pkg;
       beat.kind = BackSymbol;
       beat.tok = tok;
       beat.tau = step_tau[31:0];
+      beat.timed = timed;
       gives = 1;
       if (mode == ModeOqpsk) begin
         gives = (step >= 1);
@@ -353,8 +424,19 @@ package cbd_back_model_pkg;
       // Loop update in order
       nu = sat(nu + ec * ki, 32);
       theta = wrap32(theta + nu + ((ec * kp) <<< 4));
+      if (!timed) begin
+        longint sign;
+        sign = (step % 2 == 1) ? -1 : 1;
+        ci = wrap_signed(ci + sign * d.i, 24);
+        cq = wrap_signed(cq + sign * d.q, 24);
+        si = wrap_signed(si + sign * md.i, 24);
+        sq = wrap_signed(sq + sign * md.q, 24);
+        if (step % TimingWindow == TimingWindow - 1) close = 1;
+      end
+
       if (tracking) iota = sat(iota + rnd(et * kit, 16), 24);
-      tau = wrap32(tau + (4 <<< 16) + ((et * kpt) >>> (tracking ? 10 : 8)) + iota);
+      if (timed) tau = wrap32(tau + (4 <<< 16) + ((et * kpt) >>> (tracking ? 10 : 8)) + iota);
+      else tau = wrap32(tau + (4 <<< 16));
 
       ui_prev = ui;
       uq_prev = uq_cur;
@@ -413,6 +495,12 @@ package cbd_back_model_pkg;
         steps++;
       end
       if (loop_on && steps == 8 && (tau >>> 16) + 2 <= j_last) capped_jobs++;
+      job_steps[job_index] = steps;
+      if (close) begin
+        close_jobs[job_index] = 1;
+        timing_estimate(job_index);
+        close = 0;
+      end
 
       end_beat = '0;
       end_beat.kind = BackJobEnd;

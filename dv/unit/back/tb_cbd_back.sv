@@ -15,6 +15,7 @@ module tb_cbd_back;
   localparam int UwSymbols = 32;
   localparam int DataSymbols = 64;
   localparam int BurstSymbols = CarrierSymbols + PreambleSymbols + UwSymbols + DataSymbols;
+  localparam int MaxLead = 16;  // carrier symbols added before the preamble
   localparam logic [31:0] UniqueWord = 32'h1ACF_FC1D;
   localparam int UwThreshold = 96;  // above the SYNC_THR reset value of 80
   localparam bit EnableQpsk = DefaultCfg.enable_qpsk;
@@ -222,18 +223,24 @@ module tb_cbd_back;
     real phase;
     real timing;  // symbols
     real amplitude;
+    int lead;
+    int total;  // symbols of the burst
+    bit preamble;  // clear for a burst of carrier only
+    real phase_step;  // radians added from the preamble on
     gains_t timing_gains;
     int lock_job;
     int jobs;
-    int symbol_i[BurstSymbols];
-    int symbol_q[BurstSymbols];
+    int symbol_i[BurstSymbols+MaxLead];
+    int symbol_q[BurstSymbols+MaxLead];
     back_context model;
     longint correction;  // DDS word added by the front
     int correction_from;  // first decimated sample that sees it
 
     function new(int ctx_in, mode_e mode_in, bit fast_in, longint start_in, real freq_in,
-                 real phase_in, real timing_in, int seed);
+                 real phase_in, real timing_in, int seed, int lead_in = 0, bit preamble_in = 1,
+                 real phase_step_in = 0.0);
       int unsigned state;
+      int first;
       ctx = ctx_in;
       mode = mode_in;
       fast = fast_in;
@@ -243,23 +250,28 @@ module tb_cbd_back;
       timing = timing_in;
       amplitude = 6000.0;
       timing_gains = Timing;
+      lead = lead_in;
+      total = BurstSymbols + lead;
+      preamble = preamble_in;
+      phase_step = phase_step_in;
+      first = CarrierSymbols + lead;
       coarse = 32'h0123_4567 + seed;
-      jobs = ((4 * BurstSymbols + 3) + (fast ? 15 : 7)) / (fast ? 16 : 8);
+      jobs = ((4 * total + 3) + (fast ? 15 : 7)) / (fast ? 16 : 8);
       lock_job = fast ? 48 : 96;
       correction = 0;
       correction_from = 1 << 30;
       state = seed * 32'd2654435761 + 1;
-      for (int k = 0; k < BurstSymbols; k++) begin
+      for (int k = 0; k < total; k++) begin
         state = state * 1103515245 + 12345;
-        if (k < CarrierSymbols) begin
+        if (k < first || !preamble) begin
           symbol_i[k] = 1;
           symbol_q[k] = 1;
-        end else if (k < CarrierSymbols + PreambleSymbols) begin
+        end else if (k < first + PreambleSymbols) begin
           // Only I alternates for OQPSK, to keep timing information in the preamble
-          symbol_i[k] = ((k - CarrierSymbols) % 2 == 0) ? -1 : 1;
+          symbol_i[k] = ((k - first) % 2 == 0) ? -1 : 1;
           symbol_q[k] = (mode == ModeOqpsk) ? 1 : symbol_i[k];
-        end else if (k < CarrierSymbols + PreambleSymbols + UwSymbols) begin
-          symbol_i[k] = UniqueWord[31-(k-CarrierSymbols-PreambleSymbols)] ? -1 : 1;
+        end else if (k < first + PreambleSymbols + UwSymbols) begin
+          symbol_i[k] = UniqueWord[31-(k-first-PreambleSymbols)] ? -1 : 1;
           symbol_q[k] = symbol_i[k];
         end else begin
           symbol_i[k] = state[16] ? -1 : 1;
@@ -317,7 +329,7 @@ module tb_cbd_back;
       first = int'($floor(m / sps)) - 12;
       last = first + 26;
       for (int k = first; k <= last; k++) begin
-        if (k >= 0 && k < BurstSymbols) begin
+        if (k >= 0 && k < total) begin
           centre = sps * (k + timing) - (fast ? 16.0 : 31.0);
           re += symbol_i[k] * rrc((m - centre) / sps);
           if (sent_mode != ModeBpsk) begin
@@ -329,6 +341,7 @@ module tb_cbd_back;
       re *= amplitude * scale;
       im *= amplitude * scale;
       angle = 2.0 * Pi * freq_hz * m / 19200.0 + phase;
+      if (m >= sps * (CarrierSymbols + lead + timing) - (fast ? 16.0 : 31.0)) angle += phase_step;
       if (m >= correction_from) begin
         angle -= 2.0 * Pi * real'(correction) / 4294967296.0 * 4.0 * (m - correction_from);
       end
@@ -518,7 +531,8 @@ module tb_cbd_back;
       int rot_i;
       int rot_q;
       int u;
-      if (pair_of(burst, alignment, CarrierSymbols + PreambleSymbols + idx, pair_i, pair_q)) begin
+      if (pair_of(burst, alignment, CarrierSymbols + burst.lead + PreambleSymbols + idx, pair_i, pair_q
+          )) begin
         rotate(r, soft_value(pair_i), soft_value(pair_q), rot_i, rot_q);
         u = UniqueWord[31-idx] ? -1 : 1;
         c += u * (rot_i + rot_q);
@@ -538,7 +552,7 @@ module tb_cbd_back;
     int best_alignment;
     int best_r;
     int best_wrong;
-    payload_first = CarrierSymbols + PreambleSymbols + UwSymbols;
+    payload_first = CarrierSymbols + burst.lead + PreambleSymbols + UwSymbols;
     fit_wrong = 1 << 30;
     fit_alignment = 0;
     fit_r = 0;
@@ -549,7 +563,7 @@ module tb_cbd_back;
       for (int r = 0; r < 4; r++) begin
         int wrong;
         int c;
-        wrong = pair_errors(burst, payload_first, BurstSymbols - 1, alignment, r);
+        wrong = pair_errors(burst, payload_first, burst.total - 1, alignment, r);
         if (wrong < fit_wrong) begin
           fit_wrong = wrong;
           fit_alignment = alignment;
@@ -563,7 +577,7 @@ module tb_cbd_back;
         end
       end
     end
-    best_wrong = pair_errors(burst, payload_first, BurstSymbols - 1, best_alignment, best_r);
+    best_wrong = pair_errors(burst, payload_first, burst.total - 1, best_alignment, best_r);
     $display("tb_cbd_back: %s: payload fits alignment %0d rotation %0d with %0d wrong decisions",
              name, fit_alignment, fit_r, fit_wrong);
     $display("tb_cbd_back: %s: UW search picks alignment %0d rotation %0d, c = %0d, threshold %0d",
@@ -614,7 +628,7 @@ module tb_cbd_back;
       int k;
       beat = seen[burst.ctx][idx];
       k = beat.index;
-      if (k >= first_check && k < BurstSymbols) begin
+      if (k >= first_check && k < burst.total) begin
         symbols++;
         if ((beat.value.i >= 0 ? 1 : -1) != burst.symbol_i[k]) wrong++;
         if (qpsk && (beat.value.q >= 0 ? 1 : -1) != burst.symbol_q[k]) wrong++;
@@ -625,7 +639,7 @@ module tb_cbd_back;
     magnitude = magnitude / (qpsk ? 2 * symbols : symbols);
     if (qpsk) magnitude = magnitude * $sqrt(2.0);
     $display("tb_cbd_back: %s: %0d symbols checked, amplitude %0.0f", name, symbols, magnitude);
-    check(symbols >= BurstSymbols - first_check - 2, $sformatf("%s: only %0d symbols", name, symbols
+    check(symbols >= burst.total - first_check - 2, $sformatf("%s: only %0d symbols", name, symbols
           ));
     if (qpsk && burst.mode == ModeOqpsk) begin
       check_oqpsk_pairs(burst, name);
@@ -635,6 +649,117 @@ module tb_cbd_back;
     end
     check(magnitude > 3600.0 && magnitude < 4600.0, $sformatf(
           "%s: amplitude %0.0f is not near 4096", name, magnitude));
+  endtask
+
+  // Decisions of the UW and payload against the burst, allowing the whole-symbol shift that a
+  // correction of two MF samples may give, and a rotation for QPSK
+  task automatic check_shifted(burst_t burst, string name);
+    int best_wrong;
+    int best_shift;
+    int best_r;
+    bit qpsk;
+    qpsk = EnableQpsk && burst.mode == ModeQpsk;
+    best_wrong = 1 << 30;
+    best_shift = 0;
+    best_r = 0;
+    for (int shift = -1; shift <= 1; shift++) begin
+      for (int r = 0; r < (qpsk ? 4 : 2); r++) begin
+        int wrong;
+        wrong = 0;
+        foreach (seen[burst.ctx][idx]) begin
+          back_beat_t beat;
+          int k;
+          int rot_i;
+          int rot_q;
+          beat = seen[burst.ctx][idx];
+          k = int'(beat.index) + shift;
+          if (k >= CarrierSymbols + burst.lead + PreambleSymbols && k < burst.total) begin
+            if (qpsk) begin
+              rotate(r, beat.value.i, beat.value.q, rot_i, rot_q);
+            end else begin
+              rot_i = (r == 0) ? beat.value.i : -beat.value.i;
+              rot_q = 0;
+            end
+            if ((rot_i >= 0 ? 1 : -1) != burst.symbol_i[k]) wrong++;
+            if (qpsk && (rot_q >= 0 ? 1 : -1) != burst.symbol_q[k]) wrong++;
+          end
+        end
+        if (wrong < best_wrong) begin
+          best_wrong = wrong;
+          best_shift = shift;
+          best_r = r;
+        end
+      end
+    end
+    $display("tb_cbd_back: %s: UW and payload fit shift %0d rotation %0d with %0d wrong decisions",
+             name, best_shift, best_r, best_wrong);
+    check(best_wrong == 0, $sformatf("%s: %0d wrong decisions at best", name, best_wrong));
+  endtask
+
+  // A start error of e MF samples (on-time value late for e > 0) is a burst timing of -e / 4
+  // symbols, and the correction is taken modulo a symbol
+  function automatic bit burst_tau_step_fits(burst_t burst, real offset);
+    real step;
+    real error;
+    step = real'(burst.model.set_tau_step) / 65536.0;
+    error = step + 4.0 * offset;
+    if (error > 2.0) error -= 4.0;
+    if (error < -2.0) error += 4.0;
+    return error < 0.5 && error > -0.5;
+  endfunction
+
+  // Timed flags and tau of the beats seen, the set and the steps of the job after it
+  task automatic check_acquisition(burst_t burst, string name, bit want_set);
+    int timed_beats;
+    int untimed_after;
+    int set_jobs;
+    int next_steps;
+    int per_job;
+    longint next_start;
+    bit flat_tau;
+    timed_beats = 0;
+    untimed_after = 0;
+    flat_tau = 1;
+    per_job = burst.fast ? 4 : 2;
+    foreach (seen[burst.ctx][idx]) begin
+      if (seen[burst.ctx][idx].timed) timed_beats++;
+      else if (timed_beats != 0) untimed_after++;
+      if (idx > 0 && !seen[burst.ctx][idx].timed &&
+          seen[burst.ctx][idx].tau - seen[burst.ctx][idx-1].tau != 32'h0004_0000) begin
+        flat_tau = 0;
+      end
+    end
+    $display(
+        "tb_cbd_back: %s: %0d closes, set in job %0d, m1 + m2 = %0d, tau step %0.3f MF samples, phi %0.4f turn, nu change %0d, %0d timed beats",
+        name, burst.model.closes, burst.model.set_job, burst.model.set_magnitude,
+        real'(burst.model.set_tau_step) / 65536.0, real'(burst.model.set_phi) / 1048576.0,
+        burst.model.set_nu_change, timed_beats);
+    check(burst.model.closes > 0, $sformatf("%s: no timing window closed", name));
+    check(untimed_after == 0, $sformatf("%s: %0d beats without timed after a timed one", name,
+                                        untimed_after));
+    check(flat_tau, $sformatf("%s: tau moved by other than a symbol before the set", name));
+    if (!want_set) begin
+      check(burst.model.set_job < 0 && timed_beats == 0, $sformatf(
+            "%s: timing set from a window without preamble", name));
+      return;
+    end
+    check(burst.model.set_job >= 0 && timed_beats > 0, $sformatf("%s: timing never set", name));
+    // Steps of the job after the set, counted on the beats of the RTL
+    next_start = burst.start + 64 * (burst.model.set_job + 1);
+    next_steps = 0;
+    set_jobs = 0;
+    foreach (seen[burst.ctx][idx]) begin
+      if (seen[burst.ctx][idx].tok.start == next_start) begin
+        next_steps++;
+        if (seen[burst.ctx][idx].timed) set_jobs++;
+      end
+    end
+    $display("tb_cbd_back: %s: %0d steps in the job after the set, %0d in the model", name,
+             next_steps, burst.model.job_steps[burst.model.set_job+1]);
+    check(next_steps == burst.model.job_steps[burst.model.set_job+1] && set_jobs == next_steps,
+          $sformatf("%s: job after the set gives %0d beats, %0d timed", name, next_steps, set_jobs));
+    check(next_steps >= per_job - 1 && next_steps <= per_job + 1, $sformatf(
+          "%s: %0d steps in the job after the set", name, next_steps));
   endtask
 
   function automatic bit same_symbols(back_beat_t a[$], back_beat_t b[$]);
@@ -650,14 +775,14 @@ module tb_cbd_back;
 
   // Job classes: the estimate jobs, the jobs with loop steps and the others
   task automatic report_cycles(burst_t pair[2], string rate_name);
-    string names[3];
-    longint total[3];
-    longint worst[3];
-    int count[3];
-    names = '{"plain", "estimate", "loop"};
-    total = '{0, 0, 0};
-    worst = '{0, 0, 0};
-    count = '{0, 0, 0};
+    string names[4];
+    longint total[4];
+    longint worst[4];
+    int count[4];
+    names = '{"plain", "estimate", "loop", "timing estimate"};
+    total = '{0, 0, 0, 0};
+    worst = '{0, 0, 0, 0};
+    count = '{0, 0, 0, 0};
     foreach (intervals[idx]) begin
       int n;
       int j_first;
@@ -671,11 +796,12 @@ module tb_cbd_back;
       cls = 0;
       if (j_last >= 4 * (burst.fast ? 66 : 38) && j_first <= 4 * (burst.fast ? 118 : 87)) cls = 1;
       if (j_last >= 4 * (burst.fast ? 120 : 90) + 2) cls = 2;
+      if (burst.model.close_jobs.exists(n)) cls = 3;
       total[cls] += intervals[idx].cycles;
       count[cls]++;
       if (intervals[idx].cycles > worst[cls]) worst[cls] = intervals[idx].cycles;
     end
-    for (int cls = 0; cls < 3; cls++) begin
+    for (int cls = 0; cls < 4; cls++) begin
       if (count[cls] != 0) begin
         $display("tb_cbd_back: %s baud, %s jobs: %0d jobs, %0.1f cycles on average, worst %0d",
                  rate_name, names[cls], count[cls], real'(total[cls]) / count[cls], worst[cls]);
@@ -697,6 +823,7 @@ module tb_cbd_back;
     real timings[3];
     token_t stray;
     int base[2];
+    int first_close;
 
     in_valid = 1'b0;
     in_beat = '0;
@@ -879,6 +1006,51 @@ module tb_cbd_back;
             "context %0d interleaved differs from alone", 3 + idx));
     end
     report_cycles(pair, rate_name);
+
+    // Timing acquisition: windows without preamble, half a symbol either way, the carrier a
+    // quarter turn off, and a set from the second window with nu restored from the first close
+    bursts[0] = new(6, ModeBpsk, fast_rate, 64'd5000, fast_rate ? 15.0 : 8.0, 0.4, 0.3, 41, 0, 0);
+    run_alone(bursts[0]);
+    check_acquisition(bursts[0], $sformatf("carrier only %s", rate_name), 0);
+    for (int idx = 0; idx < 4; idx++) begin
+      real offset;
+      string name;
+      offset = (idx == 0) ? 0.45 : (idx == 1) ? -0.45 : (idx == 2) ? 0.5 : -0.5;
+      bursts[0] = new(7, (idx % 2 == 0) ? ModeBpsk : ModeQpsk, fast_rate, 64'd6000 + 64 * idx,
+                      fast_rate ? -25.0 : -12.0, 1.1 + idx, offset, 51 + idx);
+      name = $sformatf("%s timing %0.2f %s", bursts[0].mode.name(), offset, rate_name);
+      run_alone(bursts[0]);
+      check_acquisition(bursts[0], name, 1);
+      check_shifted(bursts[0], name);
+      check(burst_tau_step_fits(bursts[0], offset), $sformatf(
+            "%s: tau step %0d is not the start error", name, bursts[0].model.set_tau_step));
+    end
+    for (int idx = 0; idx < 2; idx++) begin
+      string name;
+      bursts[0] = new(8, (idx == 0) ? ModeQpsk : ModeOqpsk, fast_rate, 64'd7000 + 64 * idx,
+                      fast_rate ? 20.0 : 10.0, 0.3, 0.1, 61 + idx, 0, 1, Pi / 2.0);
+      name = $sformatf("%s quarter turn %s", bursts[0].mode.name(), rate_name);
+      run_alone(bursts[0]);
+      check_acquisition(bursts[0], name, 1);
+      if (EnableQpsk && idx == 1) check_oqpsk_pairs(bursts[0], name);
+      else check_shifted(bursts[0], name);
+      if (EnableQpsk) begin
+        check(bursts[0].model.set_phi > (1 << 17) || bursts[0].model.set_phi < -(1 << 17), $sformatf(
+              "%s: carrier correction %0d is not near a quarter turn", name,
+              bursts[0].model.set_phi));
+      end
+    end
+    bursts[0] = new(9, EnableQpsk ? ModeOqpsk : ModeBpsk, fast_rate, 64'd8000,
+                    fast_rate ? 30.0 : 15.0, 2.0, -0.4, 71, MaxLead);
+    run_alone(bursts[0]);
+    check_acquisition(bursts[0], $sformatf("set from the second window %s", rate_name), 1);
+    void'(bursts[0].model.close_jobs.first(first_close));
+    check(bursts[0].model.set_job > first_close, $sformatf(
+          "set from the second window %s: set at the first close", rate_name));
+    check(bursts[0].model.set_nu_change != 0 && bursts[0].model.set_phi != 0, $sformatf(
+          "set from the second window %s: nu or theta left unchanged by the set", rate_name));
+    if (EnableQpsk) check_oqpsk_pairs(bursts[0], $sformatf("set from the second window %s", rate_name));
+    else check_shifted(bursts[0], $sformatf("set from the second window %s", rate_name));
 
     $display("tb_cbd_back: %s baud: %0d checks, %0d errors", rate_name, checks, errors);
     if (errors != 0) begin

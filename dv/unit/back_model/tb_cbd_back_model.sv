@@ -122,6 +122,7 @@ module tb_cbd_back_model;
   localparam int ObsIndex = 2;
   localparam int ObsTau = 3;
   localparam int ObsWord = 6;
+  localparam int ObsTimed = 14;
 
   // DEFAULT REGISTER SETTINGS
   localparam logic [31:0] UwReset = 32'h1ACF_FC1D;
@@ -174,6 +175,7 @@ module tb_cbd_back_model;
     longint      value_i;
     longint      value_q;
     longint      tau;
+    bit          timed;
     logic [31:0] freq;
     bit          update;
     logic [31:0] delta;
@@ -286,6 +288,7 @@ module tb_cbd_back_model;
         compare("I", where, longint'(out_beat.value.i), want.value_i);
         compare("Q", where, longint'(out_beat.value.q), want.value_q);
         compare("tau", where, longint'(out_beat.tau), want.tau);
+        compare("timed", where, longint'(out_beat.timed), longint'(want.timed));
         contexts[want.ctx].symbols_checked++;
         symbols_total++;
       end
@@ -516,6 +519,7 @@ module tb_cbd_back_model;
       symbol.value_i = cbd_demod_obs(model, ObsSymbol, n, ObsI);
       symbol.value_q = cbd_demod_obs(model, ObsSymbol, n, ObsQ);
       symbol.tau = cbd_demod_obs(model, ObsSymbol, n, ObsTau);
+      symbol.timed = cbd_demod_obs(model, ObsSymbol, n, ObsTimed) != 0;
       expected.push_back(symbol);
     end
     end_beat = new_expect(BackJobEnd, ctx, contexts[ctx].job);
