@@ -786,6 +786,12 @@ module cbd_back #(
                    acq.ci == '0 && acq.cq == '0 && acq.si == '0 && acq.sq == '0)
   else $error("cbd_back: timing window starts from sums that were not cleared");
 
+  // The timing sums share the estimate words, so the estimator must not write them once the loops run
+  estimate_before_loops_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   recent_we || r_we || p_we |-> !state_q.base.loop_on)
+  else $error("cbd_back: estimator write over the timing sums");
+
   timed_only_on_symbols_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    beat_valid_o && beat_o.kind != BackSymbol |-> !beat_o.timed)
