@@ -708,6 +708,11 @@ module tb_cbd_back;
     return error < 0.5 && error > -0.5;
   endfunction
 
+  // Window that holds the first preamble step
+  function automatic int preamble_window(burst_t burst);
+    return (CarrierSymbols + burst.lead - (burst.fast ? 120 : 90)) / 16;
+  endfunction
+
   // Timed flags and tau of the beats seen, the set and the steps of the job after it
   task automatic check_acquisition(burst_t burst, string name, bit want_set);
     int timed_beats;
@@ -824,6 +829,7 @@ module tb_cbd_back;
     token_t stray;
     int base[2];
     int first_close;
+    int lead;
 
     in_valid = 1'b0;
     in_beat = '0;
@@ -1051,6 +1057,28 @@ module tb_cbd_back;
           "set from the second window %s: nu or theta left unchanged by the set", rate_name));
     if (EnableQpsk) check_oqpsk_pairs(bursts[0], $sformatf("set from the second window %s", rate_name));
     else check_shifted(bursts[0], $sformatf("set from the second window %s", rate_name));
+
+    // Windows partly preamble, between the two thresholds: 10 OQPSK preamble steps reach the
+    // OQPSK Tt, 4 BPSK preamble steps stay below the BPSK Tt. The preamble starts at step 0 at
+    // 4,800 baud and at step 30 at 2,400.
+    lead = fast_rate ? 6 : 8;
+    bursts[0] = new(10, EnableQpsk ? ModeOqpsk : ModeBpsk, fast_rate, 64'd9000,
+                    fast_rate ? -10.0 : -5.0, 0.6, 0.2, 81, lead);
+    run_alone(bursts[0]);
+    check_acquisition(bursts[0], $sformatf("partial window %s", rate_name), 1);
+    check(bursts[0].model.closes == preamble_window(bursts[0]) + 1, $sformatf(
+          "partial window %s: set at close %0d", rate_name, bursts[0].model.closes));
+    if (EnableQpsk) begin
+      check(bursts[0].model.set_magnitude < 107921, $sformatf(
+            "partial window %s: m1 + m2 = %0d does not lie below the BPSK threshold", rate_name,
+            bursts[0].model.set_magnitude));
+    end
+    lead = fast_rate ? 12 : 14;
+    bursts[0] = new(11, ModeBpsk, fast_rate, 64'd9500, fast_rate ? 10.0 : 5.0, 1.6, -0.2, 91, lead);
+    run_alone(bursts[0]);
+    check_acquisition(bursts[0], $sformatf("short partial window %s", rate_name), 1);
+    check(bursts[0].model.closes == preamble_window(bursts[0]) + 2, $sformatf(
+          "short partial window %s: set at close %0d", rate_name, bursts[0].model.closes));
 
     $display("tb_cbd_back: %s baud: %0d checks, %0d errors", rate_name, checks, errors);
     if (errors != 0) begin
