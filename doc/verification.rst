@@ -150,7 +150,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - DDS, mixer and decimator against the spec's formulas and bit for bit against the model, frequency update at the job boundary, init clearing state
      - random words, void job, full scale
    * - ``test-back-*``, ``test-back-model``
-     - back stage against a behavioural model and symbol for symbol against the C model (the timed flag included), frequency estimate against the truth, OQPSK half-symbol lock, timing stress, timing acquisition (a window of carrier only that leaves the timing unset, starts 0.45 and 0.5 symbols off either way, the carrier a quarter turn off from the preamble on in QPSK and OQPSK, a set from the second window that restores nu from the first close, the steps of the job after the set)
+     - back stage against a behavioural model and symbol for symbol against the C model (the timed flag included), frequency estimate against the truth, OQPSK half-symbol lock, timing stress, timing acquisition (a window of carrier only that leaves the timing unset, starts 0.45 and 0.5 symbols off either way, the carrier a quarter turn off from the preamble on in QPSK and OQPSK, a set from the second window that restores nu from the first close, windows partly preamble on either side of the thresholds, the steps of the job after the set)
      - every mode and rate, offsets and ramp, timing and rate offset, phase 0 to 360 degrees, OQPSK at 45 degrees, phase step
    * - ``test-frame-sync``
      - UW at four rotations and two OQPSK alignments, NO_UW, LOST by each pilot rule (a block one beat off either way, a half-symbol signal jump that leaves tau in place, a turned block between the thresholds), payload 257, a void job before the check, OK, Es/N0, retire before finish, one finish, the preamble tail test (a carrier instead of the preamble, 8 P = c), a void job while a UW candidate is held, a candidate taken at the limit, OQPSK candidates replaced across a job boundary and a job token, an equal c on the next symbol, one replacement at the limit, a payload of 1 with its Es/N0, the slip watch (slides of 81,921 either way ending the burst on their beat, slides of exactly 81,920 that do not, a slide on a trigger beat and inside a pilot block, a passed check that takes a new reference and a slide after it, the beat that takes the UW with tau wrapping past 2^32, a payload of 1 whose only beat is far off in tau, and a half-symbol slip of the loops)
