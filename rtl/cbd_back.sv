@@ -786,7 +786,7 @@ module cbd_back #(
                    acq.ci == '0 && acq.cq == '0 && acq.si == '0 && acq.sq == '0)
   else $error("cbd_back: timing window starts from sums that were not cleared");
 
-  // The timing sums share the estimate words, so the estimator must not write them once the loops run
+  // The timing sums share the estimate words, which the estimator must leave once the loops run
   estimate_before_loops_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    recent_we || r_we || p_we |-> !state_q.base.loop_on)

@@ -1,4 +1,4 @@
-// Frequency, phase, amplitude and timing estimates at the end of a job, with the CORDIC and the divider.
+// Frequency, phase, amplitude and timing estimates at the job end, with the CORDIC and the divider.
 
 module cbd_carrier_estimate #(
     localparam int unsigned AccW = 64,
