@@ -427,10 +427,10 @@ package cbd_back_model_pkg;
       if (!timed) begin
         longint sign;
         sign = (step % 2 == 1) ? -1 : 1;
-        ci = wrap_signed(ci + sign * d.i, 24);
-        cq = wrap_signed(cq + sign * d.q, 24);
-        si = wrap_signed(si + sign * md.i, 24);
-        sq = wrap_signed(sq + sign * md.q, 24);
+        ci   = wrap_signed(ci + sign * d.i, 24);
+        cq   = wrap_signed(cq + sign * d.q, 24);
+        si   = wrap_signed(si + sign * md.i, 24);
+        sq   = wrap_signed(sq + sign * md.q, 24);
         if (step % TimingWindow == TimingWindow - 1) close = 1;
       end
 

@@ -531,7 +531,8 @@ module tb_cbd_back;
       int rot_i;
       int rot_q;
       int u;
-      if (pair_of(burst, alignment, CarrierSymbols + burst.lead + PreambleSymbols + idx, pair_i, pair_q
+      if (pair_of(
+              burst, alignment, CarrierSymbols + burst.lead + PreambleSymbols + idx, pair_i, pair_q
           )) begin
         rotate(r, soft_value(pair_i), soft_value(pair_q), rot_i, rot_q);
         u = UniqueWord[31-idx] ? -1 : 1;
@@ -701,7 +702,7 @@ module tb_cbd_back;
   function automatic bit burst_tau_step_fits(burst_t burst, real offset);
     real step;
     real error;
-    step = real'(burst.model.set_tau_step) / 65536.0;
+    step  = real'(burst.model.set_tau_step) / 65536.0;
     error = step + 4.0 * offset;
     if (error > 2.0) error -= 4.0;
     if (error < -2.0) error += 4.0;
@@ -740,8 +741,8 @@ module tb_cbd_back;
         real'(burst.model.set_tau_step) / 65536.0, real'(burst.model.set_phi) / 1048576.0,
         burst.model.set_nu_change, timed_beats);
     check(burst.model.closes > 0, $sformatf("%s: no timing window closed", name));
-    check(untimed_after == 0, $sformatf("%s: %0d beats without timed after a timed one", name,
-                                        untimed_after));
+    check(untimed_after == 0, $sformatf(
+          "%s: %0d beats without timed after a timed one", name, untimed_after));
     check(flat_tau, $sformatf("%s: tau moved by other than a symbol before the set", name));
     if (!want_set) begin
       check(burst.model.set_job < 0 && timed_beats == 0, $sformatf(
@@ -752,7 +753,7 @@ module tb_cbd_back;
     // Steps of the job after the set, counted on the beats of the RTL
     next_start = burst.start + 64 * (burst.model.set_job + 1);
     next_steps = 0;
-    set_jobs = 0;
+    set_jobs   = 0;
     foreach (seen[burst.ctx][idx]) begin
       if (seen[burst.ctx][idx].tok.start == next_start) begin
         next_steps++;
@@ -762,7 +763,8 @@ module tb_cbd_back;
     $display("tb_cbd_back: %s: %0d steps in the job after the set, %0d in the model", name,
              next_steps, burst.model.job_steps[burst.model.set_job+1]);
     check(next_steps == burst.model.job_steps[burst.model.set_job+1] && set_jobs == next_steps,
-          $sformatf("%s: job after the set gives %0d beats, %0d timed", name, next_steps, set_jobs));
+          $sformatf("%s: job after the set gives %0d beats, %0d timed", name, next_steps, set_jobs
+          ));
     check(next_steps >= per_job - 1 && next_steps <= per_job + 1, $sformatf(
           "%s: %0d steps in the job after the set", name, next_steps));
   endtask
@@ -1019,11 +1021,19 @@ module tb_cbd_back;
     run_alone(bursts[0]);
     check_acquisition(bursts[0], $sformatf("carrier only %s", rate_name), 0);
     for (int idx = 0; idx < 4; idx++) begin
-      real offset;
+      real   offset;
       string name;
       offset = (idx == 0) ? 0.45 : (idx == 1) ? -0.45 : (idx == 2) ? 0.5 : -0.5;
-      bursts[0] = new(7, (idx % 2 == 0) ? ModeBpsk : ModeQpsk, fast_rate, 64'd6000 + 64 * idx,
-                      fast_rate ? -25.0 : -12.0, 1.1 + idx, offset, 51 + idx);
+      bursts[0] = new(
+          7,
+          (idx % 2 == 0) ? ModeBpsk : ModeQpsk,
+          fast_rate,
+          64'd6000 + 64 * idx,
+          fast_rate ? -25.0 : -12.0,
+          1.1 + idx,
+          offset,
+          51 + idx
+      );
       name = $sformatf("%s timing %0.2f %s", bursts[0].mode.name(), offset, rate_name);
       run_alone(bursts[0]);
       check_acquisition(bursts[0], name, 1);
@@ -1033,21 +1043,42 @@ module tb_cbd_back;
     end
     for (int idx = 0; idx < 2; idx++) begin
       string name;
-      bursts[0] = new(8, (idx == 0) ? ModeQpsk : ModeOqpsk, fast_rate, 64'd7000 + 64 * idx,
-                      fast_rate ? 20.0 : 10.0, 0.3, 0.1, 61 + idx, 0, 1, Pi / 2.0);
+      bursts[0] = new(
+          8,
+          (idx == 0) ? ModeQpsk : ModeOqpsk,
+          fast_rate,
+          64'd7000 + 64 * idx,
+          fast_rate ? 20.0 : 10.0,
+          0.3,
+          0.1,
+          61 + idx,
+          0,
+          1,
+          Pi / 2.0
+      );
       name = $sformatf("%s quarter turn %s", bursts[0].mode.name(), rate_name);
       run_alone(bursts[0]);
       check_acquisition(bursts[0], name, 1);
       if (EnableQpsk && idx == 1) check_oqpsk_pairs(bursts[0], name);
       else check_shifted(bursts[0], name);
       if (EnableQpsk) begin
-        check(bursts[0].model.set_phi > (1 << 17) || bursts[0].model.set_phi < -(1 << 17), $sformatf(
-              "%s: carrier correction %0d is not near a quarter turn", name,
-              bursts[0].model.set_phi));
+        check(bursts[0].model.set_phi > (1 << 17) || bursts[0].model.set_phi < -(1 << 17),
+              $sformatf(
+              "%s: carrier correction %0d is not near a quarter turn", name, bursts[0].model.set_phi
+              ));
       end
     end
-    bursts[0] = new(9, EnableQpsk ? ModeOqpsk : ModeBpsk, fast_rate, 64'd8000,
-                    fast_rate ? 30.0 : 15.0, 2.0, -0.4, 71, MaxLead);
+    bursts[0] = new(
+        9,
+        EnableQpsk ? ModeOqpsk : ModeBpsk,
+        fast_rate,
+        64'd8000,
+        fast_rate ? 30.0 : 15.0,
+        2.0,
+        -0.4,
+        71,
+        MaxLead
+    );
     run_alone(bursts[0]);
     check_acquisition(bursts[0], $sformatf("set from the second window %s", rate_name), 1);
     void'(bursts[0].model.close_jobs.first(first_close));
@@ -1055,23 +1086,35 @@ module tb_cbd_back;
           "set from the second window %s: set at the first close", rate_name));
     check(bursts[0].model.set_nu_change != 0 && bursts[0].model.set_phi != 0, $sformatf(
           "set from the second window %s: nu or theta left unchanged by the set", rate_name));
-    if (EnableQpsk) check_oqpsk_pairs(bursts[0], $sformatf("set from the second window %s", rate_name));
+    if (EnableQpsk)
+      check_oqpsk_pairs(bursts[0], $sformatf("set from the second window %s", rate_name));
     else check_shifted(bursts[0], $sformatf("set from the second window %s", rate_name));
 
     // Windows partly preamble, between the two thresholds: 10 OQPSK preamble steps reach the
     // OQPSK Tt, 4 BPSK preamble steps stay below the BPSK Tt. The preamble starts at step 0 at
     // 4,800 baud and at step 30 at 2,400.
     lead = fast_rate ? 6 : 8;
-    bursts[0] = new(10, EnableQpsk ? ModeOqpsk : ModeBpsk, fast_rate, 64'd9000,
-                    fast_rate ? -10.0 : -5.0, 0.6, 0.2, 81, lead);
+    bursts[0] = new(
+        10,
+        EnableQpsk ? ModeOqpsk : ModeBpsk,
+        fast_rate,
+        64'd9000,
+        fast_rate ? -10.0 : -5.0,
+        0.6,
+        0.2,
+        81,
+        lead
+    );
     run_alone(bursts[0]);
     check_acquisition(bursts[0], $sformatf("partial window %s", rate_name), 1);
     check(bursts[0].model.closes == preamble_window(bursts[0]) + 1, $sformatf(
           "partial window %s: set at close %0d", rate_name, bursts[0].model.closes));
     if (EnableQpsk) begin
       check(bursts[0].model.set_magnitude < 107921, $sformatf(
-            "partial window %s: m1 + m2 = %0d does not lie below the BPSK threshold", rate_name,
-            bursts[0].model.set_magnitude));
+            "partial window %s: m1 + m2 = %0d does not lie below the BPSK threshold",
+            rate_name,
+            bursts[0].model.set_magnitude
+            ));
     end
     lead = fast_rate ? 12 : 14;
     bursts[0] = new(11, ModeBpsk, fast_rate, 64'd9500, fast_rate ? 10.0 : 5.0, 1.6, -0.2, 91, lead);
