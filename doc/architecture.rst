@@ -916,9 +916,9 @@ Clock gating adds no cycle, because every domain opens in the cycle its work arr
 
 Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 12 state words of a context adds 13 and 12 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` jobs of four symbols took 38 cycles on average and 123 at most, and the longest were jobs that take the UW.
 
-The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``).
+The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
-Until the timing is set, the four sums and nu0 take the first two of the back's estimate words, which are free once the loops run, and the set flag takes a spare bit of the base words. A job before the set therefore loads and stores 12 words instead of 10 and takes 681 cycles at 4,800 baud and 633 at 2,400. A job that closes a timing window also runs the CORDIC twice before its job-end beat and takes 715 and 669 cycles. There is one such job in every four before the set at 4,800 baud and one in eight at 2,400, and the set comes within 24 steps of the preamble start, so a burst has at most about six of them at 4,800 baud, where they run over the 688-cycle stage figure as the frequency-estimate jobs do. At 2,400 baud they stay within the pipeline rate of 672. The figures are from ``test-back-4800`` and ``test-back-2400``. The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
+Until the timing is set, the four sums and nu0 take the first two of the back's estimate words, which are free once the loops run, and the set flag takes a spare bit of the base words. A job before the set therefore loads and stores 12 words instead of 10 and takes 681 cycles at 4,800 baud and 633 at 2,400. A job that closes a timing window also runs the CORDIC twice before its job-end beat and takes 715 and 669 cycles. There is one such job in every four before the set at 4,800 baud and one in eight at 2,400, and the set comes within 24 steps of the preamble start, so a burst has at most about six of them at 4,800 baud, where they run over the 688-cycle stage figure as the frequency-estimate jobs do. At 2,400 baud they stay within the pipeline rate of 672. The figures are from ``test-back-4800`` and ``test-back-2400``.
 
 The start estimate is ``128 (first - 3) - guard`` and allocation comes no earlier than the tick of frame f (sample ``128 f + 255``), so the backlog at allocation is at least ``128 (f - first) + 640 + guard`` samples. A carrier seen in every frame is confirmed at ``f - first = C - 1``. With the default guard of 256 this gives:
 
