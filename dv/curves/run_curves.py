@@ -15,7 +15,7 @@ PLANS = {
              "acq": 2000, "phase": 20},
     "quick": {"step": 0.5, "low": 6.0, "high": {"bpsk": 8.5, "qpsk": 8.5, "oqpsk": 9.0}, "near": 80, "far": 80,
               "acq": 1000, "phase": 10},
-    "short": {"step": 1.0, "low": 4.0, "high": {"bpsk": 10.0, "qpsk": 10.0, "oqpsk": 10.0}, "short": 400},
+    "short": {"step": 1.0, "low": 4.0, "high": {"bpsk": 10.0, "qpsk": 10.0, "oqpsk": 10.0}, "short": 700},
 }
 ACQ_EBN0 = 6.0
 PHASE_EBN0 = 10.0

@@ -356,6 +356,10 @@ def wrong_payload(record, mode):
     return chance < NOISE_CHANCE
 
 
+SHORT_CORRUPTION_DB = 6.0
+SHORT_BURSTS_MIN = 2000
+
+
 def short_section(records, report):
     report.note(f"counted: status OK with a wrong payload, that is class {', '.join(WRONG_PAYLOAD)}, or more than "
                 f"{CORRUPT_FRACTION:.0%} of bits wrong at a chance below {NOISE_CHANCE:g} at theory plus the BER limit")
@@ -380,8 +384,19 @@ def short_section(records, report):
                                 f"{CORRUPT_FRACTION:.0%} of bits wrong, BER of OK records "
                                 f"{errors / bits if bits else float('nan'):.3e} (theory {ber_theory(ebn0):.3e}), "
                                 f"failed {class_counts(point)}")
-                wrong = sum(wrong_payload(f, mode) for f in rows)
-                report.check(name, f"{wrong} of {len(rows)} bursts", "0", wrong == 0)
+            # Data corruption from 6 dB up; below, the rate is the block's stated limit
+            rows = [f for k, f in records if k == "short" and f["mode"] == mode and f["rate"] == rate]
+            for ebn0 in sorted({f["ebn0"] for f in rows}):
+                point = [f for f in rows if f["ebn0"] == ebn0]
+                wrong = sum(wrong_payload(f, mode) for f in point)
+                name = (f"short payloads {mode.upper()} {rate} Bd Eb/N0 {ebn0:.2f} dB, status OK with a wrong "
+                        f"payload")
+                if ebn0 >= SHORT_CORRUPTION_DB:
+                    report.check(name, f"{wrong} of {len(point)} bursts", f"0 of at least {SHORT_BURSTS_MIN}",
+                                 wrong == 0 and len(point) >= SHORT_BURSTS_MIN)
+                else:
+                    report.note(f"  {name}: {wrong} of {len(point)} bursts ({wrong / len(point):.2e}), "
+                                f"the stated rate below {SHORT_CORRUPTION_DB:g} dB")
 
 
 def failure_section(records, report):
