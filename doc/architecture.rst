@@ -423,11 +423,11 @@ Until the timing is set:
 - the timing detector is not applied, so tau grows by exactly ``4 * 2^16`` per step and iota stays 0;
 - step k adds ``(-1)^k`` times di, dq, mdi and mdq to the sums CI, CQ, SI and SQ (the derotated on-time and midpoint values of the step, in every mode);
 - a window closes at the end of every job in which a step with ``k mod 16 = 15`` ran, and every step of that job counts to it;
-- at every close, nu is saved as nu0.
+- at every close, nu as it stands before the set test is saved as nu0.
 
 The four sums are 24-bit signed and are 0 at the loop start, and nu0 is 0 at the loop start. With tau growing by exactly one symbol per step, a job has 4 steps at 4,800 baud and 2 at 2,400 before the set, so a window holds exactly the steps 16 m to 16 m + 15.
 
-With ``C = CI + j CQ`` and ``S = SI + j SQ`` we have ``C = c u`` and ``S = s u`` with real c and s, so ``C + j S = (c + j s) u`` and ``C - j S = (c - j s) u``. The sum and difference of their angles give the timing phase and the direction of u, each modulo half a turn, without a multiplier. When a window closes, the CORDIC gives the angle and magnitude of two vectors, one after the other:
+With ``C = CI + j CQ`` and ``S = SI + j SQ`` we have ``C = c u`` and ``S = s u`` with real c and s, so ``C + j S = (c + j s) u`` and ``C - j S = (c - j s) u``. The sum and difference of their angles give the timing phase and the direction of u, each modulo half a turn, without a multiplier. When a window closes, the CORDIC gives the angle and magnitude of two vectors, one after the other. A window of 16 steps keeps every sum within 2^19 in magnitude, so their sums and differences fit the CORDIC's 24-bit inputs:
 
 .. code-block:: text
 
@@ -457,7 +457,7 @@ Tt is the sum of the two magnitudes for a window that is all preamble, halved, a
 Mode            Amplitude of u                Tt
 ==============  ============================  ==========
 BPSK, QPSK      4096                          107,921
-OQPSK           2896 (I rail only)            76,314
+OQPSK           2896.3 (I rail only)          76,314
 ==============  ============================  ==========
 
 The preamble starts between steps 0 and 64 at 4,800 baud and between steps 2 and 66 at 2,400, for every burst first seen within its first 64 carrier symbols. It is 32 symbols long, so it always holds one window of 16 preamble steps, and a window with about 8 preamble steps or more reaches Tt. The set therefore comes within the preamble, at most 24 steps after its start. The step that spans the end of the carrier sees the transition, which biases a window that is only partly preamble by about one step's amplitude, up to about 0.3 MF samples with 8 preamble steps. The first-order loop of the acquisition pulls that in during the rest of the preamble and the UW. The estimate error of a full window at Eb/N0 of 6 dB is about 0.1 MF samples rms.

@@ -623,7 +623,7 @@ The timing is set once from alternating-sign sums over the preamble, before the 
      - ``curves`` (random offset and ramp), ``test-top-band-edge``
      - yes
    * - T7
-     - A correction of +-2 MF samples gives the next job 3 or 5 steps at 4,800 baud and 1 or 3 at 2,400. Every read stays within the 8 kept samples, the limit of 8 steps per job holds, and the timestamp and the slip-watch reference are taken after the set.
+     - A correction of up to +-2 MF samples leaves the next job 4 steps at 4,800 baud and 2 at 2,400, and 3 and 1 when it is exactly -2 (the correction is always below +2). Every read stays within the 8 kept samples, the limit of 8 steps per job holds, and the timestamp and the slip-watch reference are taken after the set.
      - none
      - None needed.
      - ``test-back-*``

@@ -740,7 +740,7 @@ static void back_step(cbd_demod *d) {
   d->theta += (uint32_t)d->nu + (uint32_t)((uint64_t)(ec * kp) << 4);
   /* The timing integrator is held at zero until the UW is found. A pull-in from half a symbol off charged it to
      several percent of a symbol per step, and the timing then slid a whole symbol within the UW. */
-  if (d->tracking) d->iota = (int32_t)sat((int64_t)d->iota + rnd(et * kit, 16), 24);
+  if (d->tracking && d->timed) d->iota = (int32_t)sat((int64_t)d->iota + rnd(et * kit, 16), 24);
   if (d->timed)
     d->tau += (4u << 16) + (uint32_t)asr(et * kpt, d->tracking ? 10 : 8) + (uint32_t)d->iota;
   else
@@ -810,6 +810,7 @@ static void estimate_timing(cbd_demod *d) {
   int64_t m1, m2;
   int64_t correction = 0;
   int64_t turn = 0;
+  int32_t nu_close = d->nu;
 
   cordic((int64_t)d->timing_ci - d->timing_sq, (int64_t)d->timing_cq + d->timing_si, &alpha, &m1);
   cordic((int64_t)d->timing_ci + d->timing_sq, (int64_t)d->timing_cq - d->timing_si, &beta, &m2);
@@ -823,7 +824,7 @@ static void estimate_timing(cbd_demod *d) {
     d->nu = d->nu_saved;
     d->timed = 1;
   }
-  d->nu_saved = d->nu;
+  d->nu_saved = nu_close;
 
   obs_record *record = obs_add(d, CBD_OBS_TIMING);
   record->field[CBD_OBS_I] = d->timing_ci;
