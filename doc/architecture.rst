@@ -522,35 +522,22 @@ Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no z
 UW search
 ~~~~~~~~~
 
-For every symbol beat with ``timed`` set and of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). For BPSK and QPSK the preamble tail correlation is ``P = sum over j = 0..15 of v(j) * proj(rot(best, s(j - 16)))`` over the 16 soft pairs just before the window, with ``v(j) = +1`` for odd j and -1 for even j. A beat gives a candidate when these tests hold:
+For every symbol beat with ``timed`` set and of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). A beat gives a candidate when these tests hold:
 
 - ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK;
-- ``16 * c(best) >= 10 * M``;
-- ``8 * P >= c(best)``, for BPSK and QPSK only.
+- ``16 * c(best) >= 10 * M``.
 
 A candidate is held until the next symbol beat of the same context. Job-end beats, tokens and the beats of other contexts neither take nor replace it. If that symbol beat gives a candidate with a larger c, that one is held instead. Otherwise the held candidate is taken as the UW on that beat, which then counts as the first data symbol. The UW is therefore found one symbol beat after the beat that completed it, and this can be in the next job of the context. Its rotation R and alignment are fixed, and the timestamp and the Es/N0 estimate are taken from the held beat and its window. Frame sync sends the lock pulse to the back before it retires the job in which the UW is taken.
 
 A held candidate is taken only on a symbol beat. If the next job of the context is void, or an abort comes first, the burst ends as OVERRUN without UW lock, with no symbols, a zero timestamp and a zero Es/N0 field.
 
-The widths are fixed by the ranges. c is 11 bits signed. A held c has passed ``c >= T`` with T never negative, so it is kept as 10 bits unsigned (at most 512). P lies within -240 to 240, so ``8 P`` takes 12 bits signed. ``16 c`` reaches at most 8,192 and ``10 M`` at most 4,480 (M at most 448), both within 15 bits signed.
+The widths are fixed by the ranges. c is 11 bits signed. A held c has passed ``c >= T`` with T never negative, so it is kept as 10 bits unsigned (at most 512). ``16 c`` reaches at most 8,192 and ``10 M`` at most 4,480 (M at most 448), both within 15 bits signed.
 
 The first test alone scales with the gain G, which comes from only 8 symbols. When G came out high, a sidelobe of the UW against the alternating preamble or the carrier reached T one or more symbols before the UW did, and the burst ended as LOST at its first pilot block (7 of 2,000 BPSK bursts at 4,800 baud in ``curves``). The second test compares c with the magnitude of the same 32 values, so it does not depend on G. A clean UW gives ``16 c / M`` of about 18 for BPSK and 20 for QPSK, and the sidelobe next to it about 6. The factor 16 / 10 is fixed and needs no register, and the products are shifts and adds.
 
-Without a pilot block (a payload of 256 data symbols or fewer) nothing after the UW can end a wrong lock as LOST, so the first two tests alone let some bursts end as OK with a wrong payload. The third test checks the alternating preamble that must precede the UW, in the same rotation:
+An earlier design had a third test for BPSK and QPSK, a correlation of the 16 beats before the window with the alternating preamble, against a lock one symbol off, on a sidelobe inside the carrier, or with the timing half a symbol off. The timing acquisition removed the cases it was there for. The timing is set within the preamble and the windows of beats before the set are not searched, so no candidate can end inside the carrier, and the timing is no longer half a symbol off at the UW. A lock one symbol off meets a sidelobe of the UW, which fails the first two tests. With the new acquisition a trial model without the tail test gave the same records with status OK and a wrong payload in ``curves-short`` (none in BPSK, 13 in QPSK, all at 4 dB) and two fewer BPSK bursts ending as NO_UW, so the test and the 16 beats that it read are gone. Frame sync keeps the 32 beats of the window per context.
 
-- a lock one symbol off sees the alternating tail inverted, so P is negative;
-- a lock on a sidelobe inside the carrier (54 to 56 symbols early at rotation 2 in BPSK) sees no alternation, so P is near zero;
-- a lock with the timing half a symbol off samples the alternating rail at its zero crossings, so P is near zero.
-
-A right lock gives ``8 P / c`` of about 4. The threshold sits at a quarter of that because the timing loop can still be pulling in during the tail, and a threshold at half gave NO_UW on right locks at 6 dB to 8 dB (``curves-short`` on a trial model). The test needs the 16 beats before the window, so frame sync keeps 48 beats per context. Beats before the first beat of a context are taken as zero.
-
-OQPSK has no tail test. Its preamble Q is constant, so only the I rail alternates, and with the timing a quarter symbol off that rail turned away more right locks than wrong ones (the OQPSK bursts of ``curves-short`` at 4,800 baud, on a trial model).
-
-In ``curves-short`` (16,800 bursts per mode) the records with status OK and a wrong payload went from 3 to 0 in BPSK and from 165 to 102 in OQPSK, and QPSK stayed at 4. The OQPSK locks with a wrong pairing or rotation went from 60 to 16. Most of what is left are error runs that start after a right lock, which no test at the UW can see (71 in OQPSK, mostly in alignment 1, and 2 carrier slips in QPSK at 4 dB).
-
-The tail test still turns away a right lock now and then. In ``curves`` UW lock of BPSK at 6 dB stayed at 2,000 of 2,000 at both rates, but two BPSK bursts at 2,400 baud (6.75 dB and 7.25 dB) ended as NO_UW with ``8 P / c`` of 0.65 and 0.96, which moved the BPSK loss at 1e-3 at that rate from 0.14 dB to 0.58 dB.
-
-The one-beat hold is for OQPSK with the timing half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. This also holds across a job boundary, for example with the partial alignment-0 candidate on the last symbol of one job and the full UW in alignment 1 on the first symbol of the next.
+The one-beat hold is for OQPSK with the loops settled half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. This also holds across a job boundary, for example with the partial alignment-0 candidate on the last symbol of one job and the full UW in alignment 1 on the first symbol of the next.
 
 OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols, whether or not its ``timed`` flag is set. A beat without ``timed`` is neither searched nor compared, and it cannot take a candidate, because no candidate is held before the first beat with ``timed`` set. A symbol at or above the limit that follows a held candidate is still searched. It can replace a candidate that was held below the limit, but a candidate held at or above the limit is taken on the next symbol beat whatever that beat gives. A burst is therefore locked by symbol limit + 1 at the latest.
 
@@ -594,26 +581,24 @@ A payload of 256 data symbols or fewer has no pilot block, and nothing checks th
 
 - The reference ``W = tau - 2^18 n mod 2^32`` is taken on the beat that takes the UW, and again on the trigger beat of every passed pilot check.
 - Every later symbol beat of the context forms ``e = tau - 2^18 n - W mod 2^32`` as a 32-bit signed value. Pilot symbols and trigger beats are included. Job-end beats and tokens are not.
-- A beat with ``e > 81920`` or ``e < -81920`` ends the burst as LOST. The bound is 1.25 MF samples (5/16 symbol).
+- A beat with ``e > 69632`` or ``e < -69632`` ends the burst as LOST. The bound is 1.0625 MF samples (17/64 symbol).
 
 On a symbol beat after lock the watch is tested first, before the pilot check and before the data write and payload test. A trigger beat is therefore tested against the reference from before its check, and a passed check then takes the new reference from that same beat. The beat that takes the UW is not tested, so a payload of one symbol is never tested. A burst that has finished is not tested again, because frame sync drops the later beats of a finished context until its next init, as it does for every finish.
 
 A burst ended by the watch holds the data symbols written before the failing beat, as a burst ended by a failed pilot block does. The symbol of the failing beat is not written, the slip field is 0, and the timestamp, rotation, frequency and Es/N0 are those of any locked burst. Per context frame sync keeps W (32 bits) in one more state word. Only bits 13:0 of n enter ``2^18 n mod 2^32``, so the test is a 32-bit three-input sum and a compare with a constant, which fits one pipeline stage.
 
-A symbol clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 over the 272 steps between two references, and a half-symbol slide of the OQPSK loops moves it by 131,072. The wander of right bursts is several times the drift of a clock offset. It comes from the jitter of the tracking loop at the lowest Eb/N0 of the runs and from timing that is still pulling in at lock, and we have no closed-form figure for it, so the bound is set from the measured distribution below. It does not separate right bursts from slides completely. A right OQPSK burst whose timing still pulls in at lock can pass it, and a slide that stops short of it is not seen. We measured the largest ``|e|`` of each burst on a trial model that kept the reference but did not end the burst:
+The bound is derived from the loop design. Between two references tau moves by the symbol clock offset and by the jitter of the timing loop, while a slide of half a symbol moves it by 131,072. A clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 (0.108 MF samples) over the 272 steps between two references. The reference at lock carries the jitter of the acquisition loop and every later beat that of the tracking loop. For a loop of noise bandwidth Bn T on a detector of gain K per MF sample and output variance var(et), the timing variance is ``2 Bn T var(et) / K^2``. The zero-crossing detector gives noise only on the symbols whose rail changes sign, half of them on random data, so ``var(et) = A^2 / (4 Es/N0)`` per rail with the rail amplitude A. The worst case is BPSK at the lowest Eb/N0 of the runs, 4 dB (Es/N0 2.512), with K = 1608 and Bn T of 0.019 in acquisition and 0.0097 in tracking (Loop gains):
 
-=======================================================  ==========  ==========  ===========
-Largest ``|e|`` of a burst                               BPSK        QPSK        OQPSK
-=======================================================  ==========  ==========  ===========
-right record, ``curves-short``                           67,279      58,749      84,654
-right record, BER runs of ``curves``                     61,600      53,310      170,757
-OK with a wrong payload, ``curves-short``                none        15,850      523,300
-wrong-payload records above 81,920, ``curves-short``     none        0 of 4      32 of 102
-=======================================================  ==========  ==========  ===========
+.. code-block:: text
 
-The trial did not record the phase runs of ``curves``. Three right OQPSK bursts of the BER runs exceeded the bound. Their ``|e|`` grew steadily over the first 90 to 130 data symbols, as it does when the timing is still pulling in at lock.
+   var(et)           = 4096^2 / (4 * 2.512)          = 1.670e6
+   var(et) / K^2     = 1.670e6 / 1608^2              = 0.646 MF^2
+   sigma^2 at lock   = 2 * 0.019 * 0.646             = 0.0245 MF^2
+   sigma^2 tracking  = 2 * 0.0097 * 0.646            = 0.0125 MF^2
+   sigma of e        = sqrt(0.0245 + 0.0125)         = 0.193 MF
+   bound             = 0.108 + 4.85 * 0.193          = 1.042 MF, rounded up to 1.0625
 
-With the watch ``curves-short`` gives 0, 4 and 70 records with status OK and a wrong payload in BPSK, QPSK and OQPSK, where it gave 0, 4 and 102. The 32 it ends as LOST all have 256-symbol payloads, and their error runs were classed as 21 timing slips, 8 carrier slips and 3 locks in the wrong pairing or rotation. It also ends one right record as LOST (OQPSK at 2,400 baud and 5 dB, 256 symbols). In ``curves`` the BER losses at 1e-3 and the BPSK UW lock at 6 dB are those of the model without the watch, because every acquisition burst and every BPSK and QPSK burst of the BER runs ends as it did without the watch, and OQPSK still misses its BER target, with 4.87e-3 and 5.02e-3 at 9.5 dB at 4,800 and 2,400 baud (4.92e-3 and 5.03e-3 without the watch). A LOST record counts in the BER with every data symbol it does not hold as wrong. Three right OQPSK records of the BER runs end as LOST (4,800 baud, two at 6 dB and one at 8.25 dB). A further 41 OQPSK bursts that a failed pilot block ended as LOST now end as LOST earlier, on the beat where the watch trips, with the data symbols written before it.
+QPSK and OQPSK give a smaller sigma (0.16 MF with K = 2275, both rails and Bn T of 0.028 and 0.0116). A burst of 2,048 symbols gives about 2048 * 4 * 0.0097 = 80 independent values of e in tracking, and 4.85 sigma leaves a false end below 1e-4 per burst for Gaussian jitter. The self-noise of the detector at the midpoints adds to var(et), which the bound does not include.
 
 The watch cannot see every error run that starts after lock:
 
@@ -914,7 +899,7 @@ speed with all 32 backlogged                       2.42x        2.48x
 
 Clock gating adds no cycle, because every domain opens in the cycle its work arrives (see "Wake-up"). A domain that closes between two jobs of a context reopens when the next token is offered, and the stage counts above hold unchanged. If a domain enable does not meet timing and is registered instead, the domain's readies wait for the registered enable, and a token waits one cycle at that stage. With all four stages registered a job takes four more cycles, which gives 692 cycles at 4,800 baud, 346 cycles per input sample and 2.41 times real time with 32 contexts. Pulses must keep same-cycle enables in every case, because they are never held off.
 
-Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 12 state words of a context adds 13 and 12 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` jobs of four symbols took 38 cycles on average and 123 at most, and the longest were jobs that take the UW.
+Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 10 state words of a context adds 11 and 10 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` jobs of four symbols took 38 cycles on average and 123 at most, and the longest were jobs that take the UW.
 
 The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
 
@@ -947,7 +932,7 @@ scanner FFT work            256 x 32      1P 256x32
 scanner history             1024 x 32     1P 1024x32
 scanner sum, floor and hot  256 x 74      1P 256x64 pairs
 context state               per unit      256 and 512-deep macros
-frame-sync state            32 x 12 x 64  1P 512x64
+frame-sync state            32 x 10 x 64  1P 512x64
 ==========================  ============  ======================
 
-Per context the frame-sync state holds the 48-beat soft window (384 bits, 12,288 bits for 32 contexts), the held UW candidate (63 bits: valid, taken-next, c, alignment, rotation, the tau of its beat and the Q before its window), the burst settings and results (256 bits) and the slip watch reference W (32 bits). These fill 12 words, and a context takes 16 addresses, so the macro is 512 deep with 4 words of each context unused.
+Per context the frame-sync state holds the 32-beat soft window (256 bits, 8,192 bits for 32 contexts), the held UW candidate (63 bits: valid, taken-next, c, alignment, rotation, the tau of its beat and the Q before its window), the burst settings and results (256 bits) and the slip watch reference W (32 bits). These fill 10 words, and a context takes 16 addresses, so the macro is 512 deep with 6 words of each context unused.
