@@ -87,7 +87,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - model self-checks: FFT against a float DFT, tones, noise only, 32 carriers on and between bins, a 33rd burst, release rule, strongest-sighting rule, scanner restart, registers
      - interpolation within 0.125 bin over a whole bin, coarse words within the estimator's range
    * - ``model-decode``, ``model-decode-oqpsk-timing``, ``model-decode-oqpsk-half-symbol``, ``model-decode-oqpsk-timing-step`` (known issue)
-     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, phase steps ending as LOST at the next pilot block (one inside the block), a UW of the settings that matches one beat early and ends as NO_UW, OQPSK at awkward timing, a clean OQPSK burst of 64 data symbols, two ``curves-short`` OQPSK bursts whose loops slide after lock and must end as LOST before their last data symbol, two more whose largest slip-watch deviation lies within a tenth of the bound (one must end as OK, the other as LOST on the beat where the deviation, recomputed from the symbol beats, first exceeds the bound), and OQPSK bursts of 64 data symbols whose signal jumps half a symbol ahead after lock and must end as LOST
+     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, phase steps ending as LOST at the next pilot block (one inside the block), a UW of the settings that matches in full one beat early and is taken there, so that its first pilot block ends it as LOST, OQPSK at awkward timing, a clean OQPSK burst of 64 data symbols, two ``curves-short`` OQPSK bursts whose loops slide after lock and must end as LOST before their last data symbol, two more whose largest slip-watch deviation lies within a tenth of the bound (an OQPSK burst 3.5% below it that must end as OK, and a BPSK burst 28 tau units over it that must end as LOST on the beat where the deviation, recomputed from the symbol beats, first exceeds the bound), and OQPSK bursts of 64 data symbols whose signal jumps half a symbol ahead after lock and must end as LOST
      - status, symbols, header words, timestamp within a quarter symbol, frequency within 3 sigma of an estimator at twice the bound
    * - ``false-sync``
      - noise only through the whole model, 20,000 frames per rate

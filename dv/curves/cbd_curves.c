@@ -24,7 +24,7 @@
 #define LAG_FIRST 300
 #define CLOCK_LAG_LIMIT 0.01 /* MF samples */
 #define CLOCK_PAYLOAD 2048
-#define SLIP_BOUND 81920 /* tau units */
+#define SLIP_BOUND 69632 /* tau units */
 
 enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
 static const char *const MODE_NAME[] = {"bpsk", "qpsk", "oqpsk"};
@@ -1087,16 +1087,16 @@ static int run_decode(void) {
   burst_spec short_clean = decode_spec("decode-oqpsk-4800-payload-64", MODE_OQPSK, 4800);
   short_clean.payload = 64;
   decode_case(&short_clean, 0, 64, 0, 64, 64);
-  slid_curve_burst("short256", MODE_OQPSK, 4800, 5.0, 256, 48);
-  slid_curve_burst("short256", MODE_OQPSK, 2400, 7.0, 256, 208);
-  near_slip_curve_burst("short256", MODE_OQPSK, 2400, 5.0, 256, 129, 0);
-  near_slip_curve_burst("short256", MODE_OQPSK, 4800, 7.0, 256, 77, 1);
+  slid_curve_burst("short256", MODE_OQPSK, 4800, 5.0, 256, 63);
+  slid_curve_burst("short256", MODE_OQPSK, 2400, 5.0, 256, 295);
+  near_slip_curve_burst("short256", MODE_OQPSK, 2400, 4.0, 256, 84, 0);
+  near_slip_curve_burst("short256", MODE_BPSK, 4800, 4.0, 256, 454, 1);
 
-  /* A UW of the settings that starts with the last preamble symbol matches one beat early, where the preamble
-     tail is inverted, so it is never taken */
+  /* A UW of the settings that starts with the last preamble symbol matches in full one beat early and is taken
+     there. The payload is then one symbol off and the first pilot block ends the burst. */
   burst_spec early = decode_spec("decode-uw-one-beat-early-bpsk-4800", MODE_BPSK, 4800);
   early.uw_early = 1;
-  decode_case(&early, 2, 0, 0, 0, 700);
+  decode_case(&early, 1, 256, 0, 0, 700);
 
   /* Symbol clock off by the tolerance of the loops. Once the timing integrator has taken up the drift, the
      timing error late in the burst no longer depends on the sign of the offset. */

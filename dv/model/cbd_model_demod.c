@@ -17,9 +17,7 @@
 #define PILOT_LENGTH 16
 #define PILOT_SPACING 256
 #define UW_RATIO 10 /* sixteenths of the window magnitude */
-#define PREAMBLE_TAIL 16
-#define TAIL_RATIO 8
-#define SLIP_BOUND 81920 /* tau units, 1.25 MF samples */
+#define SLIP_BOUND 69632 /* tau units, 1.0625 MF samples */
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
@@ -445,19 +443,6 @@ static int pattern_corr(const cbd_demod *d, int alignment, long long first, int 
   return c;
 }
 
-/* Alternating preamble symbols just before the UW window, in the rotation of the UW */
-static int preamble_corr(const cbd_demod *d, int r) {
-  long long first = d->seen - UW_LENGTH - PREAMBLE_TAIL;
-  int c = 0;
-  for (int j = 0; j < PREAMBLE_TAIL; j++) {
-    int si = 0, sq = 0, di, dq, ri, rq;
-    if (first + j >= 0) beat_pair(d, 0, first + j, &si, &sq, &di, &dq);
-    rotate(r, si, sq, &ri, &rq);
-    c += (j & 1) ? projection(d, ri, rq) : -projection(d, ri, rq);
-  }
-  return c;
-}
-
 /* Returns 1 when the UW is taken on this beat, which is then the first data beat */
 static int uw_search(cbd_demod *d, long long index, uint32_t tau) {
   int alignments = d->mode == MODE_OQPSK ? 2 : 1;
@@ -486,10 +471,7 @@ static int uw_search(cbd_demod *d, long long index, uint32_t tau) {
 
   /* The ratio test makes the lock independent of the gain G, so a preamble sidelobe cannot pass it with an
      amplitude estimate that came out high. */
-  /* OQPSK has no tail test. Its preamble Q is constant, and with the timing a quarter symbol off the I rail
-     alone turned away more right locks than wrong ones. */
-  int tail_passed = d->mode == MODE_OQPSK || TAIL_RATIO * preamble_corr(d, best) >= best_c;
-  int found = best_c >= scaled(d, d->cfg.uw_thr) && 16 * best_c >= UW_RATIO * magnitude && tail_passed;
+  int found = best_c >= scaled(d, d->cfg.uw_thr) && 16 * best_c >= UW_RATIO * magnitude;
 
   /* A candidate is taken only when the next symbol beat does not beat it. In OQPSK with the timing half a symbol
      off, alignment 0 reaches the thresholds one beat before alignment 1 reaches the full UW. At or above the limit
