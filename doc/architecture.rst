@@ -539,7 +539,7 @@ An earlier design had a third test for BPSK and QPSK, a correlation of the 16 be
 
 The one-beat hold is for OQPSK with the loops settled half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. This also holds across a job boundary, for example with the partial alignment-0 candidate on the last symbol of one job and the full UW in alignment 1 on the first symbol of the next.
 
-OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The timing acquisition sets both from the preamble, so this is rare, but at 4 dB and 5 dB the loops still reach that state during the UW now and then. A trial model without alignment 1 and the hold gave 15 records with status OK and a wrong payload in the OQPSK runs of ``curves-short`` (one at 5 dB) against 8 with them (all at 4 dB), so both stay. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols, whether or not its ``timed`` flag is set. A beat without ``timed`` is neither searched nor compared, and it cannot take a candidate, because no candidate is held before the first beat with ``timed`` set. A symbol at or above the limit that follows a held candidate is still searched. It can replace a candidate that was held below the limit, but a candidate held at or above the limit is taken on the next symbol beat whatever that beat gives. A burst is therefore locked by symbol limit + 1 at the latest.
+OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The timing acquisition sets both from the preamble, so this is rare, but at 4 dB and 5 dB the loops still reach that state during the UW now and then. A trial model that searched alignment 0 only gave 15 records with status OK and a wrong payload in the OQPSK runs of ``curves-short`` (one at 5 dB) against 8 with both alignments (all at 4 dB), so both alignments stay, and with them the hold. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols, whether or not its ``timed`` flag is set. A beat without ``timed`` is neither searched nor compared, and it cannot take a candidate, because no candidate is held before the first beat with ``timed`` set. A symbol at or above the limit that follows a held candidate is still searched. It can replace a candidate that was held below the limit, but a candidate held at or above the limit is taken on the next symbol beat whatever that beat gives. A burst is therefore locked by symbol limit + 1 at the latest.
 
 At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW (the held beat). For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 
