@@ -409,7 +409,7 @@ The integrator step is rounded. With a plain shift the step is half a unit low o
 
 Before the timing acquisition below, the timing loop met the alternating preamble with the timing error of the start sample, up to half a symbol. With the integrator running in acquisition, that pull-in charged it to up to 3% of a symbol per step (8,000 in iota), which had not decayed by the end of the UW. The timing then slid a whole symbol within the UW, and the burst ended as LOST at the first pilot block with half of its bits wrong, or slid after lock and ended as LOST at a later pilot block. The old rule, iota held to 9 bits in tracking, only cut the charge back to +-970 ppm at lock, and the wide loop then kept iota at that limit for much of a burst.
 
-The loops are worked to a symbol clock offset of up to +-100 ppm, which moves the timing by 26 units of tau per step. At the BPSK data gain the first-order loop of the acquisition follows it with a lag of at most 0.0056 MF samples, and the tracking loop with at most 0.0224 until iota has taken the drift up. ``model-decode`` runs a BPSK burst of 2,048 data symbols at +100 ppm and one at -100 ppm, and requires the mean timing error of their data symbols from 300 on to differ by less than 0.01 MF samples.
+The loops are worked to a symbol clock offset of up to +-100 ppm, which moves the timing by 26 units of tau per step. At the BPSK data gain the first-order loop of the acquisition follows it with a lag of at most 0.0067 MF samples, and the tracking loop with at most 0.027 until iota has taken the drift up. ``model-decode`` runs a BPSK burst of 2,048 data symbols at +100 ppm and one at -100 ppm, and requires the mean timing error of their data symbols from 300 on to differ by less than 0.01 MF samples.
 
 Timing acquisition
 ~~~~~~~~~~~~~~~~~~
@@ -484,7 +484,7 @@ The carrier loop is a second-order PI loop, and so is the timing loop in trackin
 - The timing registers are sized for ``Bn T = 0.06`` with the detector gain of the BPSK alternating preamble, 3217 per MF sample of timing error, so ``Kpt = Kp * 2^24 / 3217`` and ``Kit = Ki * 2^28 / 3217``. Before the timing acquisition, a narrower loop (0.02) stayed too long near the detector's unstable point half a symbol off and ended OQPSK bursts and some BPSK bursts as LOST (``curves-quick``). The loop now starts within about 0.1 MF samples of the symbol instants, and a trial model with half the acquisition bandwidth (the shift 9 in place of 8) gave the same BER losses and UW lock in ``curves-quick`` and no fewer records with status OK and a wrong payload in ``curves-short``, so the register values stay.
 - In acquisition only Kpt acts, a first-order loop with ``Bn T = Kp K / (2 (2 - Kp K))``. In tracking the shifts of the loop update take Kpt / 4 and Kit / 16. The acquisition bandwidth kept after lock let the timing jitter and its integrator wander by up to 0.5% of a symbol per step, and with the integrator unclamped it slipped whole symbols at Eb/N0 of 5 to 6 dB (BER runs of ``curves`` on a trial model).
 
-The zero-crossing detector has a gain of ``pi A / 4`` per MF sample for each rail that changes sign, where A is the rail amplitude (4096 for BPSK, 2896 for QPSK and OQPSK). The preamble alternates on every rail except the Q rail of OQPSK, and random data changes sign on half of the symbols. The gain, and with it the loop, therefore differs by mode and segment. Tracking starts after the UW, so it runs only at the data gain.
+The zero-crossing detector has a gain of ``pi A / 4`` per MF sample on the alternating preamble for each rail that alternates, where A is the rail amplitude (4096 for BPSK, 2896 for QPSK and OQPSK). On random data a transition gives ``0.654 A``, the slope of the raised-cosine pulse pair at the midpoint between two symbols of opposite sign, and the rail changes sign on half of the symbols. The preamble alternates on every rail except the Q rail of OQPSK. The gain, and with it the loop, therefore differs by mode and segment. Tracking starts after the UW, so it runs only at the data gain.
 
 =====================  ======  ===========  ================  ===========  =================
 Mode and segment       K       Acq. Kp K    Acq. Bn T         Trk. zeta    Trk. Bn T
@@ -492,11 +492,11 @@ Mode and segment       K       Acq. Kp K    Acq. Bn T         Trk. zeta    Trk. 
 BPSK preamble          3217    0.148        0.040             0.686        0.0144
 QPSK preamble          4550    0.209        0.058             0.82         0.018
 OQPSK preamble         2275    0.104        0.028             0.57         0.0116
-BPSK data              1608    0.074        0.019             0.48         0.0097
-QPSK and OQPSK data    2275    0.104        0.028             0.57         0.0116
+BPSK data              1340    0.062        0.016             0.44         0.0089
+QPSK and OQPSK data    1895    0.087        0.023             0.52         0.0105
 =====================  ======  ===========  ================  ===========  =================
 
-The first-order acquisition has no damping figure. The tracking loop is second order on the data, with zeta 0.48 for BPSK and 0.57 for QPSK and OQPSK, below the 0.707 of the carrier loop. At the BPSK preamble gain the tracking constants are ``Kp K = 0.0369`` and ``Ki K = 0.00074``, which give theta_d 0.0137.
+The first-order acquisition has no damping figure. The tracking loop is second order on the data, with zeta 0.44 for BPSK and 0.52 for QPSK and OQPSK, below the 0.707 of the carrier loop. At the BPSK preamble gain the tracking constants are ``Kp K = 0.0369`` and ``Ki K = 0.00074``, which give theta_d 0.0137.
 
 We kept Kit / 16 in tracking. A trial model with Kit / 32 (zeta 0.68 for BPSK and 0.81 for QPSK and OQPSK on data, Bn T 0.0072 and 0.0091) moved the BER loss at 1e-3 by at most 0.02 dB in any mode and lost the same bursts in ``curves``.
 
@@ -581,24 +581,24 @@ A payload of 256 data symbols or fewer has no pilot block, and nothing checks th
 
 - The reference ``W = tau - 2^18 n mod 2^32`` is taken on the beat that takes the UW, and again on the trigger beat of every passed pilot check.
 - Every later symbol beat of the context forms ``e = tau - 2^18 n - W mod 2^32`` as a 32-bit signed value. Pilot symbols and trigger beats are included. Job-end beats and tokens are not.
-- A beat with ``e > 69632`` or ``e < -69632`` ends the burst as LOST. The bound is 1.0625 MF samples (17/64 symbol).
+- A beat with ``e > 98304`` or ``e < -98304`` ends the burst as LOST. The bound is 1.5 MF samples (3/8 symbol).
 
 On a symbol beat after lock the watch is tested first, before the pilot check and before the data write and payload test. A trigger beat is therefore tested against the reference from before its check, and a passed check then takes the new reference from that same beat. The beat that takes the UW is not tested, so a payload of one symbol is never tested. A burst that has finished is not tested again, because frame sync drops the later beats of a finished context until its next init, as it does for every finish.
 
 A burst ended by the watch holds the data symbols written before the failing beat, as a burst ended by a failed pilot block does. The symbol of the failing beat is not written, the slip field is 0, and the timestamp, rotation, frequency and Es/N0 are those of any locked burst. Per context frame sync keeps W (32 bits) in one more state word. Only bits 13:0 of n enter ``2^18 n mod 2^32``, so the test is a 32-bit three-input sum and a compare with a constant, which fits one pipeline stage.
 
-The bound is derived from the loop design. Between two references tau moves by the symbol clock offset and by the jitter of the timing loop, while a slide of half a symbol moves it by 131,072. A clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 (0.108 MF samples) over the 272 steps between two references. The reference at lock carries the jitter of the acquisition loop and every later beat that of the tracking loop. For a loop of noise bandwidth Bn T on a detector of gain K per MF sample and output variance var(et), the timing variance is ``2 Bn T var(et) / K^2``. The zero-crossing detector gives noise only on the symbols whose rail changes sign, half of them on random data, so ``var(et) = A^2 / (4 Es/N0)`` per rail with the rail amplitude A. The worst case is BPSK at the lowest Eb/N0 of the runs, 4 dB (Es/N0 2.512), with K = 1608 and Bn T of 0.019 in acquisition and 0.0097 in tracking (Loop gains):
+The bound is derived from the loop design. Between two references tau moves by the symbol clock offset and by the jitter of the timing loop, while a slide of half a symbol moves it by 131,072. A clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 (0.108 MF samples) over the 272 steps between two references. The reference at lock carries the jitter of the acquisition loop and every later beat that of the tracking loop. For a loop of noise bandwidth Bn T on a detector of gain K per MF sample and output variance var(et), the timing variance is ``2 Bn T var(et) / K^2``. On random data the zero-crossing detector gives an output only on the symbols whose rail changes sign, half of them. Each such output carries the noise of one component, ``4096^2 / (2 Es/N0)`` in every mode, and the intersymbol interference of the pulse at the midpoint, ``0.0597 A^2`` for the rail amplitude A. The worst case is BPSK at the lowest Eb/N0 of the runs, 4 dB (Es/N0 2.512), with the data gain K = 1340 and Bn T of 0.0159 in acquisition and 0.0089 in tracking (Loop gains):
 
 .. code-block:: text
 
-   var(et)           = 4096^2 / (4 * 2.512)          = 1.670e6
-   var(et) / K^2     = 1.670e6 / 1608^2              = 0.646 MF^2
-   sigma^2 at lock   = 2 * 0.019 * 0.646             = 0.0245 MF^2
-   sigma^2 tracking  = 2 * 0.0097 * 0.646            = 0.0125 MF^2
-   sigma of e        = sqrt(0.0245 + 0.0125)         = 0.193 MF
-   bound             = 0.108 + 4.85 * 0.193          = 1.042 MF, rounded up to 1.0625
+   var(et)           = (4096^2 / (2 * 2.512) + 0.0597 * 4096^2) / 2   = 2.171e6
+   var(et) / K^2     = 2.171e6 / 1340^2                               = 1.209 MF^2
+   sigma^2 at lock   = 2 * 0.0159 * 1.209                             = 0.0384 MF^2
+   sigma^2 tracking  = 2 * 0.0089 * 1.209                             = 0.0215 MF^2
+   sigma of e        = sqrt(0.0384 + 0.0215)                          = 0.245 MF
+   bound             = 0.108 + 4.85 * 0.245                           = 1.296 MF
 
-QPSK and OQPSK give a smaller sigma (0.16 MF with K = 2275, both rails and Bn T of 0.028 and 0.0116). A burst of 2,048 symbols gives about 2048 * 4 * 0.0097 = 80 independent values of e in tracking, and 4.85 sigma leaves a false end below 1e-4 per burst for Gaussian jitter. The self-noise of the detector at the midpoints adds to var(et), which the bound does not include.
+We round this up to 1.5 MF samples (98,304, 3/8 symbol). The linear figure leaves out decision errors, and the UW has only 11 transitions, so the jitter at lock is larger than the loop's steady state. A symbol-level simulation of the loop, with the UW, the registers and shifts of the text and coloured noise, gave 0.28 MF rms for e in the first reference period at 4 dB, and 4.85 times that is 1.47 MF. Most of the variance of e comes from the one reference taken at lock, so the values of e within a reference period are not independent, and 4.85 sigma is taken per reference period (below 1e-4 for Gaussian jitter, against several hundred checks per burst). The same simulation ended 22 to 28 of 8,000 right BPSK bursts at 4 dB as LOST with a bound of 1.0625 MF samples and 1 to 5 with 1.25. QPSK and OQPSK give a smaller sigma, 0.200 MF with K = 1895. A slide of the loops to the next symbol passes half a symbol on the way and is still seen.
 
 The watch cannot see every error run that starts after lock:
 

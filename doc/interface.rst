@@ -111,7 +111,7 @@ The pilot check (see ``architecture.rst``, Payload and pilots) vouches for the p
 - a slip late in a block, which still passes at r = 0 (at the default thresholds a BPSK slip of 180 degrees after pilot symbol 11 or later, or a QPSK slip of 90 degrees after pilot symbol 8 or later);
 - a slip after the last pilot block, because nothing after it is checked, and a payload of 256 symbols or less has no pilot block at all.
 
-The slip watch (see ``architecture.rst``, Slip watch) ends a burst as LOST when its timing moves more than 17/64 symbol from where it was at lock or at the last passed check, also where no pilot block follows. It cannot see a carrier slip without a timing slide, an OQPSK lock in the wrong pairing, or a jump of the received signal by half a symbol, so an OK record without a pilot block after its last data symbol can still hold a wrong stretch of data. A burst that the watch ends within a pilot block is not checked at that block, so its slip field is 0 and ``CNT_SLIP`` does not count a turned block in it.
+The slip watch (see ``architecture.rst``, Slip watch) ends a burst as LOST when its timing moves more than 3/8 symbol from where it was at lock or at the last passed check, also where no pilot block follows. It cannot see a carrier slip without a timing slide, an OQPSK lock in the wrong pairing, or a jump of the received signal by half a symbol, so an OK record without a pilot block after its last data symbol can still hold a wrong stretch of data. A carrier that stops after the last pilot block, or anywhere in a payload of 256 data symbols or fewer, leaves the loops without a signal. The timing then wanders and the watch ends the burst as LOST only once tau has moved past its bound, a few hundred symbols after the stop at low Eb/N0 and later at high Eb/N0, so such a burst usually ends as OK with soft values of noise after the stop. A burst that the watch ends within a pilot block is not checked at that block, so its slip field is 0 and ``CNT_SLIP`` does not count a turned block in it.
 
 In a LOST record the data symbols after the last passed check, or after the lock, are not verified either.
 
