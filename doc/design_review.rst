@@ -635,6 +635,58 @@ The timing is set once from alternating-sign sums over the preamble, before the 
      - ``curves``, ``curves-short``
      - pending
 
+Review of the tail test removal and the slip-watch bound
+--------------------------------------------------------
+
+With the timing set from the preamble, the preamble tail test of the UW search and its 16 extra beats per context were removed, and the slip-watch bound was to be derived from the loop design instead of the measured wander. Both changes were reviewed before their RTL by one reviewer with only the requirements and the changed specification, with a symbol-level simulation of the timing loop written from the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - U1
+     - A right BPSK burst of 2,048 data symbols at 4 dB with a clock offset of 0 or +-100 ppm. The first derivation took the detector gain of the alternating preamble for random data and left out the self-noise at the midpoint, which gave a sigma of 0.193 MF samples for e and a bound of 1.0625. The simulation gave 0.28 MF and ended 22 to 28 of 8,000 right bursts as LOST at that bound.
+     - high
+     - The data gain is 0.654 A per transition (K = 1340 for BPSK, 1895 for QPSK and OQPSK) and var(et) includes the intersymbol interference, which gives sigma 0.245 MF and 1.296 MF at 4.85 sigma. The bound is 1.5 MF samples (98,304). The data rows of the loop table are corrected.
+     - ``curves-short``, ``curves``
+     - pending
+   * - U2
+     - QPSK at 4 dB: the text took the noise per rail from the rail amplitude, which gives 0.113 MF where the text stated 0.16.
+     - low
+     - The noise of one component is ``4096^2 / (2 Es/N0)`` in every mode, and QPSK gives 0.200 MF.
+     - none (text)
+     - yes
+   * - U3
+     - A carrier that stops after the last pilot block, or in a payload of 256 data symbols or fewer. The timing wanders once the signal is gone, and at 4 dB the watch trips only a median of 412 symbols after the stop (21% within 256 symbols), at 15 dB none within 256. The burst ends as OK with noise after the stop, and the specification gave no outcome for this corner case.
+     - medium
+     - The outcome is stated in ``interface.rst``. A test on the amplitude of the window after lock would end such bursts and is not built (see the README's known issues).
+     - ``test-top-stop-early``
+     - partly
+   * - U4
+     - A lock one symbol early or late without the tail test. With the default UW, BPSK gives c = 40 and M = 110 early and c = 32 to 40 late, QPSK c = 56 and M = 128 early. Both fail the threshold and the magnitude test with a margin of about 6 sigma at 4 dB. No fault.
+     - none
+     - None needed.
+     - ``curves-short``, ``model-timing-sweep``
+     - pending
+   * - U5
+     - UW sidelobes against the carrier and the preamble with the timing set at the first preamble window or at the 24th preamble step, and a set from noise in the carrier. The largest sidelobe is c = 48 (BPSK) and 54 (QPSK) with the early set, and c of at most 45 with the late set. 4,000 bursts of each at 4 dB and 6 dB with a random set step gave no wrong lock. No fault.
+     - none
+     - None needed.
+     - ``curves-short``, ``model-timing-sweep``
+     - pending
+   * - U6
+     - OQPSK alignment 1 and the pilot checks at offsets -1 and +1 with only the 32 beats of the window kept. Alignment 1 reads the Q of the beat 32 before the new one, the oldest stored beat, before the new beat replaces it, and the pilot windows stay within the stored beats. The Es/N0 window keeps its own Q from before the window. No fault.
+     - none
+     - None needed.
+     - ``test-frame-sync``
+     - pending
+
 Risk
 ----
 
