@@ -24,7 +24,7 @@
 #define LAG_FIRST 300
 #define CLOCK_LAG_LIMIT 0.01 /* MF samples */
 #define CLOCK_PAYLOAD 2048
-#define SLIP_BOUND 69632 /* tau units */
+#define SLIP_BOUND 98304 /* tau units */
 
 enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
 static const char *const MODE_NAME[] = {"bpsk", "qpsk", "oqpsk"};
@@ -1089,8 +1089,8 @@ static int run_decode(void) {
   decode_case(&short_clean, 0, 64, 0, 64, 64);
   slid_curve_burst("short256", MODE_OQPSK, 4800, 5.0, 256, 63);
   slid_curve_burst("short256", MODE_OQPSK, 2400, 5.0, 256, 295);
-  near_slip_curve_burst("short256", MODE_OQPSK, 2400, 4.0, 256, 84, 0);
-  near_slip_curve_burst("short256", MODE_BPSK, 4800, 4.0, 256, 454, 1);
+  near_slip_curve_burst("short256", MODE_BPSK, 4800, 4.0, 256, 6059, 0);
+  near_slip_curve_burst("short256", MODE_OQPSK, 4800, 4.0, 256, 11519, 1);
 
   /* A UW of the settings that starts with the last preamble symbol matches in full one beat early and is taken
      there. The payload is then one symbol off and the first pilot block ends the burst. */

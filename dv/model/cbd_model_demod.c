@@ -17,7 +17,7 @@
 #define PILOT_LENGTH 16
 #define PILOT_SPACING 256
 #define UW_RATIO 10 /* sixteenths of the window magnitude */
-#define SLIP_BOUND 69632 /* tau units, 1.0625 MF samples */
+#define SLIP_BOUND 98304 /* tau units, 1.5 MF samples */
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
