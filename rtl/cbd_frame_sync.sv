@@ -56,8 +56,6 @@ module cbd_frame_sync #(
   localparam int unsigned SymbolW = cbd_pkg::SymbolW;
   localparam int unsigned TsW = CountW + 8;  // timestamp in 1/256 sample
   localparam int unsigned UwLen = 32;
-  localparam int unsigned TailLen = 16;  // preamble tail before the UW window
-  localparam int unsigned WindowLen = UwLen + TailLen;
   localparam int unsigned PilotLen = 16;
   localparam int unsigned PosW = $clog2(UwLen);
   localparam int unsigned PilotPosW = $clog2(PilotLen);
@@ -68,7 +66,7 @@ module cbd_frame_sync #(
   localparam int unsigned LevelW = MfW - SoftShift;  // d >>> 10 before the clamp
   localparam int unsigned AlignBit = 2;  // of the search field after lock
   localparam int unsigned WordW = 64;
-  localparam int unsigned Words = 12;
+  localparam int unsigned Words = 10;
   localparam int unsigned WordIdxW = $clog2(Words);
   localparam int unsigned CorrW = 11;
   localparam int unsigned HeldCorrW = 10;  // a held c passed c >= T, so it lies in 0 to 512
@@ -88,18 +86,19 @@ module cbd_frame_sync #(
   // Tau steps by 2^18 per symbol, so only bits 13:0 of the index reach the slip watch
   localparam int unsigned StepShift = 18;
   localparam int unsigned StepIndexW = 32 - StepShift;
-  localparam logic signed [31:0] SlipBound = 32'sd81920;  // 1.25 MF samples
+  localparam logic signed [31:0] SlipBound = 32'sd98304;  // 1.5 MF samples
 
   // TYPES
 
   typedef logic [PairW-1:0] pair_t;
 
-  // Per-context state, twelve RAM words. Word w is bits 64 w + 63 to 64 w.
+  // Per-context state, ten RAM words. Word w is bits 64 w + 63 to 64 w.
   typedef struct packed {
-    // Word 11
-    logic [31:0]             watch_spare;
+    // Word 9
+    logic [31-SoftW:0]       watch_spare;
+    logic [SoftW-1:0]        before_q;        // soft Q of the beat before the window
     logic [31:0]             slip_reference;  // tau - 2^18 n at lock or the last passed check
-    // Word 10
+    // Word 8
     logic [7:0]              loss_thr;
     logic [11:0]             uw_limit;
     logic [PayloadW-1:0]     payload_len;
@@ -114,19 +113,19 @@ module cbd_frame_sync #(
     logic [PayloadW-1:0]     data_count;
     logic                    in_pilot;
     logic [PilotPosW-1:0]    pilot_pos;
-    // Word 9
+    // Word 7
     logic [UwLen-1:0]        uw;
     logic [PilotLen-1:0]     pilot;
     logic [7:0]              uw_thr;
     logic [7:0]              pilot_thr;
-    // Words 8 and 7
+    // Words 6 and 5
     logic [PhaseW-1:0]       freq;
     logic signed [EsnoW-1:0] esn0;
     logic                    slip;            // ended at a pilot block at another rotation
     logic                    pilot_due;       // block complete, checked on the next symbol
     logic [5:0]              spare;
     logic [TsW-1:0]          timestamp;       // 256 S0 until lock
-    // Word 6, the UW candidate waiting for the next symbol beat
+    // Word 4, the UW candidate waiting for the next symbol beat
     logic                    held;
     logic                    held_final;      // held at or above the limit, taken next
     logic [HeldCorrW-1:0]    held_corr;
@@ -135,8 +134,8 @@ module cbd_frame_sync #(
     logic [31:0]             held_tau;
     logic [MfW-1:0]          held_before_q;   // d Q of the beat before its window
     logic                    held_spare;
-    // Words 5 to 0
-    pair_t [WindowLen-1:0]   window;          // soft pairs {Q, I}, newest in entry 0
+    // Words 3 to 0
+    pair_t [UwLen-1:0]       window;          // soft pairs {Q, I}, newest in entry 0
   } ctx_state_t;
 
   typedef enum logic [3:0] {
@@ -297,6 +296,7 @@ module cbd_frame_sync #(
       .rotate_i     (state_q == StRotate),
       .rank_i       (state_q == StRank),
       .window_i     (st_q.window),
+      .before_q_i   (st_q.before_q),
       .uw_i         (st_q.uw),
       .pilot_i      (st_q.pilot),
       .locked_i     (st_q.locked),
@@ -528,7 +528,8 @@ module cbd_frame_sync #(
       StSymbol: begin
         state_d = StRun;
         if (!st_q.finished) begin
-          st_d.window = {st_q.window[WindowLen-2:0], pair};
+          st_d.window   = {st_q.window[UwLen-2:0], pair};
+          st_d.before_q = st_q.window[UwLen-1][PairW-1:SoftW];
           if (!st_q.locked) begin
             // A held candidate is still taken or replaced at or above the limit
             if (beat_q.index >= SymbolW'(st_q.uw_limit) && !st_q.held) begin

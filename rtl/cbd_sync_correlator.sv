@@ -1,11 +1,9 @@
-// Frame sync correlator: UW search with its ratio and preamble tail tests, and the pilot check at three offsets.
+// Frame sync correlator: UW search with its ratio test, and the pilot check at three offsets.
 
 module cbd_sync_correlator #(
     localparam int unsigned SoftW = cbd_pkg::SoftW,
     localparam int unsigned PairW = 2 * SoftW,
     localparam int unsigned UwLen = 32,
-    localparam int unsigned TailLen = 16,
-    localparam int unsigned WindowLen = UwLen + TailLen,
     localparam int unsigned PilotLen = 16,
     localparam int unsigned CorrW = 11  // sums of two, and thresholds up to 382
 ) (
@@ -18,7 +16,8 @@ module cbd_sync_correlator #(
     input logic rank_i,
 
     // WINDOW AND CONTEXT SETTINGS
-    input logic [WindowLen-1:0][PairW-1:0] window_i,  // soft pairs {Q, I} as they arrived, newest in 0
+    input logic [UwLen-1:0][PairW-1:0] window_i,  // soft pairs {Q, I} as they arrived, newest in 0
+    input logic [SoftW-1:0] before_q_i,  // Q of the beat before the oldest entry
     input logic [UwLen-1:0] uw_i,
     input logic [PilotLen-1:0] pilot_i,
     input logic locked_i,
@@ -48,9 +47,6 @@ module cbd_sync_correlator #(
   localparam int unsigned RankedW = $clog2(Ranked);
   localparam int unsigned OffGrid = Candidates - 4;
   localparam int unsigned UwRatio = 10;  // sixteenths of the window magnitude
-  localparam int unsigned TailW = CorrW + 1;  // 8 P within +-1920
-  localparam logic [UwLen-1:0] TailPattern = 32'hAAAA;  // alternating, +1 on the entry next to the UW
-  localparam logic [UwLen-1:0] TailMask = 32'hFFFF;
 
   // ARITHMETIC
 
@@ -148,12 +144,6 @@ module cbd_sync_correlator #(
   logic signed [SumW-1:0] sum_q_q[Offsets+1];
   logic signed [SumW-1:0] sum_reflected_q[Offsets];
   logic [MagW-1:0] magnitude_q;
-  logic [UwLen-1:0][SoftW-1:0] tail_i_values;
-  logic [UwLen-1:0][SoftW-1:0] tail_q_values;
-  logic signed [SumW-1:0] tail_i;
-  logic signed [SumW-1:0] tail_q;
-  logic signed [SumW-1:0] tail_i_q;
-  logic signed [SumW-1:0] tail_q_q;
 
   assign pattern      = locked_i ? UwLen'({pilot_i, 1'b0}) : uw_i;
   assign pattern_mask = locked_i ? UwLen'({{PilotLen{1'b1}}, 1'b0}) : '1;
@@ -166,13 +156,7 @@ module cbd_sync_correlator #(
     for (int unsigned p = 0; p < UwLen - 1; p++) begin
       q_before[p] = window_i[p+1][PairW-1:SoftW];
     end
-    q_before[UwLen-1] = window_i[UwLen][PairW-1:SoftW];
-    tail_i_values = '0;
-    tail_q_values = '0;
-    for (int unsigned p = 0; p < TailLen; p++) begin
-      tail_i_values[p] = window_i[UwLen+p][SoftW-1:0];
-      tail_q_values[p] = window_i[UwLen+p][PairW-1:SoftW];
-    end
+    q_before[UwLen-1] = before_q_i;
   end
 
   // Pilot windows at k = 0 and 2 and the Q sums at k = 0 and 3 exist only for the pilot check
@@ -184,10 +168,6 @@ module cbd_sync_correlator #(
   assign sum_i[2] = correlate(UwLen'({pilot_i, 2'd0}), UwLen'({{PilotLen{1'b1}}, 2'd0}), i_values);
   assign sum_q[3] = correlate(UwLen'({pilot_i, 3'd0}), UwLen'({{PilotLen{1'b1}}, 3'd0}), q_values);
   assign pattern_sum = correlate(pattern, pattern_mask, {UwLen{SoftW'(1)}});
-
-  // Preamble tail in alignment 0, the 16 beats before the UW window
-  assign tail_i = correlate(TailPattern, TailMask, tail_i_values);
-  assign tail_q = correlate(TailPattern, TailMask, tail_q_values);
 
   // The pair of alignment 1 is (b(n-1), ~a(n)), and the sum of u times ~a is minus the sum of u
   // times (a + 1)
@@ -211,15 +191,11 @@ module cbd_sync_correlator #(
       sum_q_q         <= '{default: '0};
       sum_reflected_q <= '{default: '0};
       magnitude_q     <= '0;
-      tail_i_q        <= '0;
-      tail_q_q        <= '0;
     end else if (correlate_i) begin
       sum_i_q         <= sum_i;
       sum_q_q         <= sum_q;
       sum_reflected_q <= sum_reflected;
       magnitude_q     <= window_magnitude;
-      tail_i_q        <= tail_i;
-      tail_q_q        <= tail_q;
     end
   end
 
@@ -236,8 +212,6 @@ module cbd_sync_correlator #(
   logic        [      1:0] base;  // R once locked
   candidate_t              candidate              [Candidates];
   candidate_t              candidate_q            [Candidates];
-  logic signed [TailW-1:0] tail_scaled            [         4];  // 8 P(r)
-  logic signed [TailW-1:0] tail_scaled_q          [         4];
 
   assign base = locked_i ? rotation_i : 2'd0;
 
@@ -264,17 +238,14 @@ module cbd_sync_correlator #(
         candidate[12+4*k+r].index = RankedW'(r);
         candidate[12+4*k+r].value = rotation_corr(2'(base + r), other_i[k], other_q[k], qpsk_i);
       end
-      tail_scaled[r] = TailW'(rotation_corr(2'(r), tail_i_q, tail_q_q, qpsk_i)) <<< 3;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      candidate_q   <= '{default: '0};
-      tail_scaled_q <= '{default: '0};
+      candidate_q <= '{default: '0};
     end else if (rotate_i) begin
-      candidate_q   <= candidate;
-      tail_scaled_q <= tail_scaled;
+      candidate_q <= candidate;
     end
   end
 
@@ -335,7 +306,6 @@ module cbd_sync_correlator #(
   logic signed [ CorrW-1:0] loss_thr;
   logic signed [RatioW-1:0] corr_scaled;  // 16 c
   logic signed [RatioW-1:0] magnitude_scaled;  // 10 M
-  logic                     tail_pass;
   logic                     off_grid_fail;
   logic                     loss_fail;
   logic                     turned;
@@ -347,10 +317,7 @@ module cbd_sync_correlator #(
   assign corr_scaled = RatioW'(winner_q.value) <<< 4;
   assign magnitude_scaled = RatioW'(magnitude_q) * RatioW'(UwRatio);
 
-  // OQPSK has no tail test, because only its I rail alternates in the preamble
-  assign tail_pass = oqpsk_i || tail_scaled_q[winner_q.index[1:0]] >= TailW'(winner_q.value);
-
-  assign uw_found_o = winner_q.value >= uw_thr && corr_scaled >= magnitude_scaled && tail_pass;
+  assign uw_found_o = winner_q.value >= uw_thr && corr_scaled >= magnitude_scaled;
   assign uw_corr_o = winner_q.value;
   assign uw_rotation_o = winner_q.index[1:0];
   assign uw_skewed_o = winner_q.index[2];
@@ -385,11 +352,7 @@ module cbd_sync_correlator #(
   assert property (rank_i && locked_i |=> !winner_q.index[2])
   else $error("cbd_sync_correlator: on-grid pilot winner outside candidates 0 to 3");
 
-  tail_range_a :
-  assert property (rank_i |-> tail_scaled_q[0] <= TailW'(1920) && tail_scaled_q[0] >= -TailW'(1920))
-  else $error("cbd_sync_correlator: 8 P %0d out of range", tail_scaled_q[0]);
-
-  tail_alignment_zero_a :
+  uw_alignment_zero_a :
   assert property (rank_i && !locked_i && !oqpsk_i |=> !winner_q.index[2])
   else $error("cbd_sync_correlator: UW winner in alignment 1 outside OQPSK");
 

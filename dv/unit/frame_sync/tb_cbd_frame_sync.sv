@@ -213,11 +213,11 @@ module tb_cbd_frame_sync;
       slip_reference = b.tau - (32'(b.index) << 18);
     endfunction
 
-    // Deviation as a signed 32-bit value, outside -81920 to 81920 ends the burst
+    // Deviation as a signed 32-bit value, outside -98304 to 98304 ends the burst
     function bit slipped(back_beat_t b);
       int deviation;
       deviation = int'(b.tau - (32'(b.index) << 18) - slip_reference);
-      return deviation > 81920 || deviation < -81920;
+      return deviation > 98304 || deviation < -98304;
     endfunction
 
     function bit oqpsk();
@@ -258,21 +258,6 @@ module tb_cbd_frame_sync;
         pair(align, soft_a.size() - back - 32 + i, si, sq, di, dq);
         rot(r, si, sq, ri, rq);
         c += (cfg.uw[31-i] ? -1 : 1) * proj(ri, rq);
-      end
-      return c;
-    endfunction
-
-    // P of the 16 alignment-0 pairs before the window in rotation r, +1 on odd j, zero before the
-    // first beat
-    function int tail_corr(int r);
-      int c;
-      c = 0;
-      for (int j = 0; j < 16; j++) begin
-        int m, ri, rq;
-        m = soft_a.size() - 48 + j;
-        if (m < 0) continue;
-        rot(r, soft_a[m], soft_b[m], ri, rq);
-        c += (j % 2 == 1 ? 1 : -1) * proj(ri, rq);
       end
       return c;
     endfunction
@@ -450,8 +435,7 @@ module tb_cbd_frame_sync;
         end
       end
     end
-    found = best_c >= m.threshold(m.cfg.uw_thr) && 16 * best_c >= 10 * m.window_magnitude() &&
-        (m.oqpsk() || 8 * m.tail_corr(best) >= best_c);
+    found = best_c >= m.threshold(m.cfg.uw_thr) && 16 * best_c >= 10 * m.window_magnitude();
 
     if (m.held && (m.held_final || !(found && best_c > m.held_c))) begin
       logic [31:0] span;
@@ -1206,15 +1190,16 @@ module tb_cbd_frame_sync;
     return b;
   endfunction
 
-  // A carrier ahead of the UW gives P = 0 in the tail test, so no candidate is held
+  // A carrier ahead of the UW. The windows that end inside the carrier or overlap the UW in part
+  // fail the magnitude test, so the UW is found in its place.
   function automatic burst_t carrier_preamble(burst_t b);
     b.preamble_constant = 1'b1;
     b.noise = 0;
-    return no_uw(b);
+    return b;
   endfunction
 
   // A UW of two runs is matched one and two beats early, with c of 125, 140 and then 160 at the
-  // full UW, so each symbol beat replaces the candidate (OQPSK has no tail test). The threshold
+  // full UW, so each symbol beat replaces the candidate. The threshold
   // 82, scaled to 123, turns away the preamble's best of 120.
   function automatic burst_t two_run_uw(burst_t b);
     b.uw = 32'hFFFF_0000;
@@ -1263,13 +1248,15 @@ module tb_cbd_frame_sync;
 
     // Timing set late: beats before it fill the window but are not searched. Set within the UW,
     // the UW is still taken on its last beat. Set after it, the UW passes unseen and the burst
-    // ends at the limit. Never set, it ends there too.
+    // ends at the limit, here four beats after the UW because a window of random data can pass
+    // both tests. Never set, it ends at the limit too.
     b = default_burst("timing set within the uw", 9, ModeBpsk, Rate4800);
     b.untimed = b.preamble + 31;
     bursts.push_back(b);
     b = default_burst("timing set after the uw", 10, Cfg.enable_qpsk ? ModeQpsk : ModeBpsk,
                       Rate4800);
     b.untimed = b.preamble + 32;
+    b.uw_limit = 188;
     b = no_uw(b);
     bursts.push_back(b);
     b = default_burst("timing never set", 11, ModeBpsk, Rate2400);
@@ -1561,18 +1548,10 @@ module tb_cbd_frame_sync;
     b.start = 64'hF0_0000;
     bursts.push_back(b);
 
-    // Preamble tail test. At 2048 the default UW gives c = 13 * 2 + 19 * 2 = 64, and a preamble
-    // at 512 (soft 0 and -1) gives P = 8, so 8 P = c passes.
+    // Carrier in place of the preamble
     b = default_burst("bpsk carrier instead of the preamble", 14, ModeBpsk, Rate4800);
     b = carrier_preamble(b);
     b.start = 64'hF5_0000;
-    bursts.push_back(b);
-    b = default_burst("bpsk tail at 8 P = c", 15, ModeBpsk, Rate2400);
-    b = noise_free(b, 2048);
-    b.preamble_amplitude = 512;
-    b.uw_thr = 8'd64;
-    b.want_held = 153;
-    b.start = 64'hF6_0000;
     bursts.push_back(b);
     if (Cfg.enable_qpsk) begin
       b = default_burst("qpsk carrier instead of the preamble", 16, ModeQpsk, Rate4800);
@@ -1645,22 +1624,22 @@ module tb_cbd_frame_sync;
     // SLIP WATCH
 
     // One past the bound either way ends the burst on that beat, with the data symbols before it
-    b = default_burst("slip watch, slide to +81921", 18, ModeBpsk, Rate4800);
-    b = slide(b, 50, 81921);
+    b = default_burst("slip watch, slide to +98305", 18, ModeBpsk, Rate4800);
+    b = slide(b, 50, 98305);
     b = watch_lost(b, 50, 50);
     b.start = 64'h100_0000;
     bursts.push_back(b);
-    b = default_burst("slip watch, slide to -81921", 19, Cfg.enable_qpsk ? ModeQpsk : ModeBpsk,
+    b = default_burst("slip watch, slide to -98305", 19, Cfg.enable_qpsk ? ModeQpsk : ModeBpsk,
                       Rate2400);
-    b = slide(b, 71, -81921);
+    b = slide(b, 71, -98305);
     b = watch_lost(b, 71, 71);
     b.start = 64'h110_0000;
     bursts.push_back(b);
 
     // Exactly at the bound on both sides
-    b = default_burst("slip watch, slides to +81920 and -81920", 20, ModeBpsk, Rate2400);
-    b = slide(b, 30, 81920);
-    b = slide(b, 60, -81920);
+    b = default_burst("slip watch, slides to +98304 and -98304", 20, ModeBpsk, Rate2400);
+    b = slide(b, 30, 98304);
+    b = slide(b, 60, -98304);
     b.start = 64'h120_0000;
     bursts.push_back(b);
 
@@ -1669,7 +1648,7 @@ module tb_cbd_frame_sync;
     // symbol is not written.
     b = default_burst("slip watch, slide on the trigger beat", 21, ModeBpsk, Rate4800);
     b.payload = 300;
-    b = slide(b, 272, 81921);
+    b = slide(b, 272, 98305);
     b = watch_lost(b, 272, 256);
     b.start = 64'h130_0000;
     bursts.push_back(b);
@@ -1690,12 +1669,12 @@ module tb_cbd_frame_sync;
     b.start = 64'h150_0000;
     bursts.push_back(b);
 
-    // The trigger beat alone stands at +60000, and the beats after it at -30000, which is
-    // within the bound from the lock but 90000 from the new reference
+    // The trigger beat alone stands at +70000, and the beats after it at -40000, which is
+    // within the bound from the lock but 110000 from the new reference
     b = default_burst("slip watch, slide after a passed check", 24, ModeBpsk, Rate2400);
     b.payload = 400;
-    b = slide(b, 272, 60000);
-    b = slide(b, 273, -30000);
+    b = slide(b, 272, 70000);
+    b = slide(b, 273, -40000);
     b = watch_lost(b, 273, 257);
     b.start = 64'h160_0000;
     bursts.push_back(b);
