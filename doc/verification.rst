@@ -87,7 +87,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - model self-checks: FFT against a float DFT, tones, noise only, 32 carriers on and between bins, a 33rd burst, release rule, strongest-sighting rule, scanner restart, registers
      - interpolation within 0.125 bin over a whole bin, coarse words within the estimator's range
    * - ``model-decode``, ``model-decode-oqpsk-timing``, ``model-decode-oqpsk-half-symbol``, ``model-decode-oqpsk-timing-step`` (known issue)
-     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, phase steps ending as LOST at the next pilot block (one inside the block), a UW of the settings that matches in full one beat early and is taken there, so that its first pilot block ends it as LOST, OQPSK at awkward timing, a clean OQPSK burst of 64 data symbols, two ``curves-short`` OQPSK bursts whose loops slide after lock and must end as LOST before their last data symbol, two more whose largest slip-watch deviation lies within a tenth of the bound (an OQPSK burst 3.5% below it that must end as OK, and a BPSK burst 28 tau units over it that must end as LOST on the beat where the deviation, recomputed from the symbol beats, first exceeds the bound), and OQPSK bursts of 64 data symbols whose signal jumps half a symbol ahead after lock and must end as LOST
+     - model decodes one high-SNR burst of every mode and rate to the transmitted bits, NO_UW, LOST, phase steps ending as LOST at the next pilot block (one inside the block), a UW of the settings that matches in full one beat early and is taken there, so that its first pilot block ends it as LOST, OQPSK at awkward timing, a clean OQPSK burst of 64 data symbols, two ``curves-short`` OQPSK bursts whose loops slide after lock and must end as LOST before their last data symbol, two more whose largest slip-watch deviation lies within a tenth of the bound (a BPSK burst 5.2% below it that must end as OK, and an OQPSK burst 4 tau units over it that must end as LOST on the beat where the deviation, recomputed from the symbol beats, first exceeds the bound), and OQPSK bursts of 64 data symbols whose signal jumps half a symbol ahead after lock and must end as LOST
      - status, symbols, header words, timestamp within a quarter symbol, frequency within 3 sigma of an estimator at twice the bound
    * - ``false-sync``
      - noise only through the whole model, 20,000 frames per rate
@@ -153,7 +153,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - back stage against a behavioural model and symbol for symbol against the C model (the timed flag included), frequency estimate against the truth, OQPSK half-symbol lock, timing stress, timing acquisition (a window of carrier only that leaves the timing unset, starts 0.45 and 0.5 symbols off either way, the carrier a quarter turn off from the preamble on in QPSK and OQPSK, a set from the second window that restores nu from the first close, windows partly preamble on either side of the thresholds, the steps of the job after the set)
      - every mode and rate, offsets and ramp, timing and rate offset, phase 0 to 360 degrees, OQPSK at 45 degrees, phase step
    * - ``test-frame-sync``
-     - UW at four rotations and two OQPSK alignments, NO_UW, LOST by each pilot rule (a block one beat off either way, a half-symbol signal jump that leaves tau in place, a turned block between the thresholds), payload 257, a void job before the check, OK, Es/N0, retire before finish, one finish, the preamble tail test (a carrier instead of the preamble, 8 P = c), a void job while a UW candidate is held, a candidate taken at the limit, OQPSK candidates replaced across a job boundary and a job token, an equal c on the next symbol, one replacement at the limit, a payload of 1 with its Es/N0, the slip watch (slides of 81,921 either way ending the burst on their beat, slides of exactly 81,920 that do not, a slide on a trigger beat and inside a pilot block, a passed check that takes a new reference and a slide after it, the beat that takes the UW with tau wrapping past 2^32, a payload of 1 whose only beat is far off in tau, and a half-symbol slip of the loops)
+     - UW at four rotations and two OQPSK alignments, NO_UW, LOST by each pilot rule (a block one beat off either way, a half-symbol signal jump that leaves tau in place, a turned block between the thresholds), payload 257, a void job before the check, OK, Es/N0, retire before finish, one finish, a carrier in place of the preamble that locks on the UW, a void job while a UW candidate is held, a candidate taken at the limit, OQPSK candidates replaced across a job boundary and a job token, an equal c on the next symbol, one replacement at the limit, a payload of 1 with its Es/N0, the slip watch (slides of 98,305 either way ending the burst on their beat, slides of exactly 98,304 that do not, a slide on a trigger beat and inside a pilot block, a passed check that takes a new reference and a slide after it, the beat that takes the UW with tau wrapping past 2^32, a payload of 1 whose only beat is far off in tau, and a half-symbol slip of the loops)
      - every status
    * - ``test-record``
      - header and soft packing, tlast, back-pressure, completion order, two finishes
@@ -198,7 +198,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - two BPSK bursts at 4,800 baud, the sink holding the first record's last word until the allocator loads the second burst's init token, so the token is offered in the cycle after the last busy context is released
      - scheduler enabled and the token taken in that cycle, records word for word
    * - ``test-top-slip``
-     - four clean bursts of 64 data symbols (OQPSK and QPSK at both rates), then four OQPSK bursts of ``curves-short`` with 256 data symbols, each rebuilt on its own channel seed from its name, after a reset: one whose timing stays just below the slip bound and three that slide past it, the same bursts as in ``model-decode``
+     - four clean bursts of 64 data symbols (OQPSK and QPSK at both rates), then four bursts of ``curves-short`` with 256 data symbols, each rebuilt on its own channel seed from its name, after a reset: a BPSK burst whose timing stays just below the slip bound and three OQPSK bursts that slide past it (one by only 4 tau units), the same bursts as in ``model-decode``. These four were picked again when the timing acquisition changed and the bound became 98,304, and the checks stayed as they were
      - records word for word, the model's record OK with the whole payload for the first five and LOST from the slip watch with fewer data symbols than the payload for the last three, payload of the clean bursts equal to the transmitted bits
    * - ``test-top-half-symbol``
      - two bursts each of BPSK and OQPSK at both rates, at Eb/N0 of 12 dB with a random carrier phase, frequencies from -27 kHz to +27 kHz and a ramp of 100 Hz/s, timed so that the loop grid (MF samples 4 L0 + 4 k) lies half a symbol from the symbol instants. Half a symbol late and half a symbol early are the same point, so the two bursts of a pair differ in frequency, phase and ramp only. Every start sample is a multiple of 128 with the default ``GUARD``, so the timing fraction does not depend on the frame of first sighting. Payloads of 300 data symbols (one pilot block) for BPSK at 4,800 baud and OQPSK at 2,400, and 64 for the other two. The run takes about 27 s of CPU, build included, over 1.5 million cycles. ``test-top-half-symbol-seeds`` (longer run, about 9 CPU minutes) repeats it on twenty more seed names.

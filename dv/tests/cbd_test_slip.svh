@@ -139,15 +139,18 @@ task automatic test_slip(string seed_name);
                first_model, frequency[n], CleanPayload, 1'b0);
   end
 
+  // The curve bursts below were picked again after the timing acquisition changed and the bound
+  // became 98,304, because the earlier ones no longer came near it. The checks are unchanged.
+
   // NEAR THE BOUND
-  // The timing of this burst comes within 5% of the slip bound near its last data symbol, and
-  // it must still end as OK (model-decode measures its largest deviation).
-  slip_curve_burst("short256", 2, 2400, 5.0, 256, 129, 1'b0);
+  // The timing of this BPSK burst comes within 5.2% of the slip bound, and it must still end as
+  // OK (model-decode measures its largest deviation).
+  slip_curve_burst("short256", 0, 4800, 4.0, 256, 6059, 1'b0);
 
   // SLIDING BURSTS
-  slip_curve_burst("short256", 2, 4800, 5.0, 256, 48, 1'b1);
-  slip_curve_burst("short256", 2, 2400, 7.0, 256, 208, 1'b1);
-  // Its deviation passes the bound by only 12 tau units, so a bound set slightly too high ends
-  // it later or not at all.
-  slip_curve_burst("short256", 2, 4800, 7.0, 256, 77, 1'b1);
+  slip_curve_burst("short256", 2, 4800, 5.0, 256, 63, 1'b1);
+  slip_curve_burst("short256", 2, 2400, 5.0, 256, 295, 1'b1);
+  // Its deviation passes the bound by only 4 tau units on data symbol 191, so a bound set
+  // slightly too high ends it later or not at all.
+  slip_curve_burst("short256", 2, 4800, 4.0, 256, 11519, 1'b1);
 endtask

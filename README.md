@@ -22,7 +22,7 @@ Version 1.0 is not released. Every feature of the requirements is built, but sho
 - 256-point FFT band scanner on one radix-2 butterfly with 300 Hz bins, 50% overlap, a four-frame moving sum, a per-bin noise floor with a bounded freeze, peak tests that hold 32 carriers 900 Hz apart, and three-point interpolation.
 - Allocator with a 48-entry tone table, confirmation of new tones over several frames, one drop per dropped burst, a four-entry band segment table with shadow and commit, and per-burst settings copied at allocation.
 - Shared pipeline of 64-sample jobs: DDS mixer, decimate-by-4, RRC matched filter, data-aided frequency and phase estimates, cubic Farrow interpolator, zero-crossing timing loop (first order until UW lock, second order after) and decision-directed carrier loop.
-- Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK), a magnitude test, a preamble tail test (BPSK and QPSK) and a one-beat hold of the best candidate, Es/N0, mid-rise 4-bit soft values, pilot checks that end a burst as LOST on a slip or a loss, and a slip watch that ends a locked burst as LOST when its timing slides more than 5/16 symbol.
+- Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK), a magnitude test and a one-beat hold of the best candidate, Es/N0, mid-rise 4-bit soft values, pilot checks that end a burst as LOST on a slip or a loss, and a slip watch that ends a locked burst as LOST when its timing slides more than 3/8 symbol.
 - Records on AXI4-Stream with status OK, LOST, NO_UW or OVERRUN, APB4 registers, counters and a level interrupt.
 - Clock gating by activity: a gate for each unit domain, opened only while the unit holds or receives work, and a gate for each bank of rarely written flops (per-context scheduler state, DDS words, tone-table entries, register words and counters), with RAM enables only on access.
 - Build options for a BPSK-only payload (`CBD_NO_QPSK`) and without the Es/N0 estimator (`CBD_NO_ESN0`).
@@ -92,7 +92,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 ## Known issues
 
 - With payloads of 256 data symbols or fewer there is no pilot block, so an error run that starts after a right UW lock ends as OK unless the slip watch sees the timing slide. `curves-short` counts 4 QPSK bursts (at 4 dB) and 70 OQPSK bursts of 16,800 each with status OK and a wrong payload: carrier slips, locks in the wrong OQPSK pairing or rotation, slides that stay under the watch's bound, and error runs that no mapping explains, mostly at 4 to 7 dB. The watch took OQPSK from 102 to 70. It cannot see a carrier slip without a timing slide, a lock in the wrong pairing, or a half-symbol jump of the received signal, which leaves the OQPSK loops on the other pairing without moving tau (`model-decode-oqpsk-timing-step`, a known issue). The pilot checks also cannot see a slip late in a pilot block or after the last one. Such a record is data corruption, and it holds back the release.
-- The slip watch ends a right burst as LOST when its timing still pulls in after lock: one right record of `curves-short` (OQPSK at 2,400 baud and 5 dB) and three right OQPSK records of the BER runs of `curves`, measured on the model before a watch-ended record kept its data. The bound of 1.25 MF samples rests on the measured wander of right bursts, not on a figure from the loop design.
+- The slip watch can end a right burst as LOST when its timing wanders past the bound of 1.5 MF samples, which is rounded up from 4.85 sigma of the loop jitter per reference period. `curves-short` and `curves` have not been run again with this bound on the new acquisition.
 - The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`) check records against the model but neither their status nor their payload. Their 32 carriers overlap, so their locked records hold wrong payloads, and the slip watch ends six of the twelve locked records of `test-top-capacity` as LOST.
 - OQPSK misses the BER target at both rates. About one burst in a hundred ends as LOST at its first or second pilot block between 8 and 9.5 dB, so the BER stays near 5e-3 (`curves`). Most of them lock with the timing about half a symbol off, and the rest slide half a symbol or slip a quarter turn after lock. The loop and pilot changes of an earlier build were the two attempts on this figure.
 - With the loop start exactly half a symbol from the symbol instants at Eb/N0 of 12 dB, one of twenty seed names of `test-top-half-symbol-seeds` fails: an OQPSK burst at 4,800 baud with 64 data symbols ends as OK with 25 of its 128 bits wrong, on both rails from data symbol 5 on and with soft values near zero, and its timestamp 1.4 samples late. Block and model agree. The model does not yet set the timing from the preamble (Timing acquisition in `doc/architecture.rst`). `test-top-half-symbol` passes on its own seed name, so `make test` does not show the failure.
