@@ -34,7 +34,7 @@ Unit                   Job                                                      
 ``cbd_idle_ctrl``      clock gates of the scheduler, front, back, frame sync, record   none
 =====================  ==============================================================  =========================================
 
-``cbd_back`` keeps the context state, the state RAM and the job sequence. Its loop datapath ``cbd_back_datapath`` holds ``cbd_matched_filter``, ``cbd_timing``, ``cbd_carrier`` and the two multipliers they share, and ``cbd_carrier_estimate`` forms the frequency, phase and amplitude estimates at the end of a job for ``cbd_carrier``. The correlator of ``cbd_frame_sync`` is ``cbd_sync_correlator``. Shared arithmetic sits in ``cbd_cordic``, ``cbd_divider`` and ``cbd_log2``.
+``cbd_back`` keeps the context state, the state RAM and the job sequence. Its loop datapath ``cbd_back_datapath`` holds ``cbd_matched_filter``, ``cbd_timing``, ``cbd_carrier`` and the two multipliers they share, and ``cbd_carrier_estimate`` forms the frequency, phase, amplitude and timing estimates at the end of a job for ``cbd_carrier``. The correlator of ``cbd_frame_sync`` is ``cbd_sync_correlator``. Shared arithmetic sits in ``cbd_cordic``, ``cbd_divider`` and ``cbd_log2``.
 
 Every unit takes ``cbd_pkg::cfg_t`` and the token, request and response structs of ``cbd_pkg`` as type parameters. The shipped builds differ only in ``enable_qpsk`` and ``enable_esn0``, chosen by the defines ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``.
 
@@ -409,7 +409,7 @@ The integrator step is rounded. With a plain shift the step is half a unit low o
 
 Before the timing acquisition below, the timing loop met the alternating preamble with the timing error of the start sample, up to half a symbol. With the integrator running in acquisition, that pull-in charged it to up to 3% of a symbol per step (8,000 in iota), which had not decayed by the end of the UW. The timing then slid a whole symbol within the UW, and the burst ended as LOST at the first pilot block with half of its bits wrong, or slid after lock and ended as LOST at a later pilot block. The old rule, iota held to 9 bits in tracking, only cut the charge back to +-970 ppm at lock, and the wide loop then kept iota at that limit for much of a burst.
 
-The loops are worked to a symbol clock offset of up to +-100 ppm, which moves the timing by 26 units of tau per step. At the BPSK data gain the first-order loop of the acquisition follows it with a lag of at most 0.0056 MF samples, and the tracking loop with at most 0.0224 until iota has taken the drift up. ``model-decode`` runs a BPSK burst of 2,048 data symbols at +100 ppm and one at -100 ppm, and requires the mean timing error of their data symbols from 300 on to differ by less than 0.01 MF samples.
+The loops are worked to a symbol clock offset of up to +-100 ppm, which moves the timing by 26 units of tau per step. At the BPSK data gain the first-order loop of the acquisition follows it with a lag of at most 0.0067 MF samples, and the tracking loop with at most 0.027 until iota has taken the drift up. ``model-decode`` runs a BPSK burst of 2,048 data symbols at +100 ppm and one at -100 ppm, and requires the mean timing error of their data symbols from 300 on to differ by less than 0.01 MF samples.
 
 Timing acquisition
 ~~~~~~~~~~~~~~~~~~
@@ -423,11 +423,11 @@ Until the timing is set:
 - the timing detector is not applied, so tau grows by exactly ``4 * 2^16`` per step and iota stays 0;
 - step k adds ``(-1)^k`` times di, dq, mdi and mdq to the sums CI, CQ, SI and SQ (the derotated on-time and midpoint values of the step, in every mode);
 - a window closes at the end of every job in which a step with ``k mod 16 = 15`` ran, and every step of that job counts to it;
-- at every close, nu is saved as nu0.
+- at every close, nu as it stands before the set test is saved as nu0.
 
 The four sums are 24-bit signed and are 0 at the loop start, and nu0 is 0 at the loop start. With tau growing by exactly one symbol per step, a job has 4 steps at 4,800 baud and 2 at 2,400 before the set, so a window holds exactly the steps 16 m to 16 m + 15.
 
-With ``C = CI + j CQ`` and ``S = SI + j SQ`` we have ``C = c u`` and ``S = s u`` with real c and s, so ``C + j S = (c + j s) u`` and ``C - j S = (c - j s) u``. The sum and difference of their angles give the timing phase and the direction of u, each modulo half a turn, without a multiplier. When a window closes, the CORDIC gives the angle and magnitude of two vectors, one after the other:
+With ``C = CI + j CQ`` and ``S = SI + j SQ`` we have ``C = c u`` and ``S = s u`` with real c and s, so ``C + j S = (c + j s) u`` and ``C - j S = (c - j s) u``. The sum and difference of their angles give the timing phase and the direction of u, each modulo half a turn, without a multiplier. When a window closes, the CORDIC gives the angle and magnitude of two vectors, one after the other. A window of 16 steps keeps every sum within 2^19 in magnitude, so their sums and differences fit the CORDIC's 24-bit inputs:
 
 .. code-block:: text
 
@@ -457,7 +457,7 @@ Tt is the sum of the two magnitudes for a window that is all preamble, halved, a
 Mode            Amplitude of u                Tt
 ==============  ============================  ==========
 BPSK, QPSK      4096                          107,921
-OQPSK           2896 (I rail only)            76,314
+OQPSK           2896.3 (I rail only)          76,314
 ==============  ============================  ==========
 
 The preamble starts between steps 0 and 64 at 4,800 baud and between steps 2 and 66 at 2,400, for every burst first seen within its first 64 carrier symbols. It is 32 symbols long, so it always holds one window of 16 preamble steps, and a window with about 8 preamble steps or more reaches Tt. The set therefore comes within the preamble, at most 24 steps after its start. The step that spans the end of the carrier sees the transition, which biases a window that is only partly preamble by about one step's amplitude, up to about 0.3 MF samples with 8 preamble steps. The first-order loop of the acquisition pulls that in during the rest of the preamble and the UW. The estimate error of a full window at Eb/N0 of 6 dB is about 0.1 MF samples rms.
@@ -481,10 +481,10 @@ The carrier loop is a second-order PI loop, and so is the timing loop in trackin
 - The carrier detector gain is 4096 per radian and one phase unit is 2^-32 turn, so the register values are ``Kp_reg = Kp * 2^32 / (2 pi 4096 16)`` and ``Ki_reg = Ki * 2^32 / (2 pi 4096)``.
 - Acquisition uses ``Bn T = 0.03`` at both rates. The frequency error left by the data-aided estimate is about 7 Hz rms at 4,800 baud and Eb/N0 of 6 dB (within 2 times of the bound), and the loop pulls in 3 standard deviations, ``2 pi 22 Hz T = 0.029`` rad per symbol, below ``2 zeta omega_n T = 0.080``.
 - Tracking uses ``Bn T = 0.01`` at 4,800 baud and 0.02 at 2,400, so omega_n is 90.5 rad/s at both rates and a 100 Hz/s ramp leaves a steady phase error of ``2 pi 100 / omega_n^2 = 0.077`` rad (4.4 degrees).
-- The timing registers are sized for ``Bn T = 0.06`` with the detector gain of the BPSK alternating preamble, 3217 per MF sample of timing error, so ``Kpt = Kp * 2^24 / 3217`` and ``Kit = Ki * 2^28 / 3217``. A narrower loop (0.02) in acquisition stayed too long near the detector's unstable point half a symbol off and ended OQPSK bursts and some BPSK bursts as LOST (``curves-quick``), because the preamble gives it only 32 symbols.
+- The timing registers are sized for ``Bn T = 0.06`` with the detector gain of the BPSK alternating preamble, 3217 per MF sample of timing error, so ``Kpt = Kp * 2^24 / 3217`` and ``Kit = Ki * 2^28 / 3217``. Before the timing acquisition, a narrower loop (0.02) stayed too long near the detector's unstable point half a symbol off and ended OQPSK bursts and some BPSK bursts as LOST (``curves-quick``). The loop now starts within about 0.1 MF samples of the symbol instants, and a trial model with half the acquisition bandwidth (the shift 9 in place of 8) gave the same BER losses and UW lock in ``curves-quick`` and no fewer records with status OK and a wrong payload in ``curves-short``, so the register values stay.
 - In acquisition only Kpt acts, a first-order loop with ``Bn T = Kp K / (2 (2 - Kp K))``. In tracking the shifts of the loop update take Kpt / 4 and Kit / 16. The acquisition bandwidth kept after lock let the timing jitter and its integrator wander by up to 0.5% of a symbol per step, and with the integrator unclamped it slipped whole symbols at Eb/N0 of 5 to 6 dB (BER runs of ``curves`` on a trial model).
 
-The zero-crossing detector has a gain of ``pi A / 4`` per MF sample for each rail that changes sign, where A is the rail amplitude (4096 for BPSK, 2896 for QPSK and OQPSK). The preamble alternates on every rail except the Q rail of OQPSK, and random data changes sign on half of the symbols. The gain, and with it the loop, therefore differs by mode and segment. Tracking starts after the UW, so it runs only at the data gain.
+The zero-crossing detector has a gain of ``pi A / 4`` per MF sample on the alternating preamble for each rail that alternates, where A is the rail amplitude (4096 for BPSK, 2896 for QPSK and OQPSK). On random data a transition gives ``0.654 A``, the slope of the raised-cosine pulse pair at the midpoint between two symbols of opposite sign, and the rail changes sign on half of the symbols. The preamble alternates on every rail except the Q rail of OQPSK. The gain, and with it the loop, therefore differs by mode and segment. Tracking starts after the UW, so it runs only at the data gain.
 
 =====================  ======  ===========  ================  ===========  =================
 Mode and segment       K       Acq. Kp K    Acq. Bn T         Trk. zeta    Trk. Bn T
@@ -492,11 +492,11 @@ Mode and segment       K       Acq. Kp K    Acq. Bn T         Trk. zeta    Trk. 
 BPSK preamble          3217    0.148        0.040             0.686        0.0144
 QPSK preamble          4550    0.209        0.058             0.82         0.018
 OQPSK preamble         2275    0.104        0.028             0.57         0.0116
-BPSK data              1608    0.074        0.019             0.48         0.0097
-QPSK and OQPSK data    2275    0.104        0.028             0.57         0.0116
+BPSK data              1340    0.062        0.016             0.44         0.0089
+QPSK and OQPSK data    1895    0.087        0.023             0.52         0.0105
 =====================  ======  ===========  ================  ===========  =================
 
-The first-order acquisition has no damping figure. The tracking loop is second order on the data, with zeta 0.48 for BPSK and 0.57 for QPSK and OQPSK, below the 0.707 of the carrier loop. At the BPSK preamble gain the tracking constants are ``Kp K = 0.0369`` and ``Ki K = 0.00074``, which give theta_d 0.0137.
+The first-order acquisition has no damping figure. The tracking loop is second order on the data, with zeta 0.44 for BPSK and 0.52 for QPSK and OQPSK, below the 0.707 of the carrier loop. At the BPSK preamble gain the tracking constants are ``Kp K = 0.0369`` and ``Ki K = 0.00074``, which give theta_d 0.0137.
 
 We kept Kit / 16 in tracking. A trial model with Kit / 32 (zeta 0.68 for BPSK and 0.81 for QPSK and OQPSK on data, Bn T 0.0072 and 0.0091) moved the BER loss at 1e-3 by at most 0.02 dB in any mode and lost the same bursts in ``curves``.
 
@@ -522,37 +522,24 @@ Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no z
 UW search
 ~~~~~~~~~
 
-For every symbol beat with ``timed`` set and of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). For BPSK and QPSK the preamble tail correlation is ``P = sum over j = 0..15 of v(j) * proj(rot(best, s(j - 16)))`` over the 16 soft pairs just before the window, with ``v(j) = +1`` for odd j and -1 for even j. A beat gives a candidate when these tests hold:
+For every symbol beat with ``timed`` set and of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). A beat gives a candidate when these tests hold:
 
 - ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK;
-- ``16 * c(best) >= 10 * M``;
-- ``8 * P >= c(best)``, for BPSK and QPSK only.
+- ``16 * c(best) >= 10 * M``.
 
 A candidate is held until the next symbol beat of the same context. Job-end beats, tokens and the beats of other contexts neither take nor replace it. If that symbol beat gives a candidate with a larger c, that one is held instead. Otherwise the held candidate is taken as the UW on that beat, which then counts as the first data symbol. The UW is therefore found one symbol beat after the beat that completed it, and this can be in the next job of the context. Its rotation R and alignment are fixed, and the timestamp and the Es/N0 estimate are taken from the held beat and its window. Frame sync sends the lock pulse to the back before it retires the job in which the UW is taken.
 
 A held candidate is taken only on a symbol beat. If the next job of the context is void, or an abort comes first, the burst ends as OVERRUN without UW lock, with no symbols, a zero timestamp and a zero Es/N0 field.
 
-The widths are fixed by the ranges. c is 11 bits signed. A held c has passed ``c >= T`` with T never negative, so it is kept as 10 bits unsigned (at most 512). P lies within -240 to 240, so ``8 P`` takes 12 bits signed. ``16 c`` reaches at most 8,192 and ``10 M`` at most 4,480 (M at most 448), both within 15 bits signed.
+The widths are fixed by the ranges. c is 11 bits signed. A held c has passed ``c >= T`` with T never negative, so it is kept as 10 bits unsigned (at most 512). ``16 c`` reaches at most 8,192 and ``10 M`` at most 4,480 (M at most 448), both within 15 bits signed.
 
 The first test alone scales with the gain G, which comes from only 8 symbols. When G came out high, a sidelobe of the UW against the alternating preamble or the carrier reached T one or more symbols before the UW did, and the burst ended as LOST at its first pilot block (7 of 2,000 BPSK bursts at 4,800 baud in ``curves``). The second test compares c with the magnitude of the same 32 values, so it does not depend on G. A clean UW gives ``16 c / M`` of about 18 for BPSK and 20 for QPSK, and the sidelobe next to it about 6. The factor 16 / 10 is fixed and needs no register, and the products are shifts and adds.
 
-Without a pilot block (a payload of 256 data symbols or fewer) nothing after the UW can end a wrong lock as LOST, so the first two tests alone let some bursts end as OK with a wrong payload. The third test checks the alternating preamble that must precede the UW, in the same rotation:
+An earlier design had a third test for BPSK and QPSK, a correlation of the 16 beats before the window with the alternating preamble, against a lock one symbol off, on a sidelobe inside the carrier, or with the timing half a symbol off. The timing acquisition removed the cases it was there for. The timing is set within the preamble and the windows of beats before the set are not searched, so no candidate can end inside the carrier, and the timing is no longer half a symbol off at the UW. A lock one symbol off meets a sidelobe of the UW, which fails the first two tests. With the new acquisition a trial model without the tail test gave the same records with status OK and a wrong payload in ``curves-short`` (none in BPSK, 13 in QPSK, all at 4 dB) and two fewer BPSK bursts ending as NO_UW, so the test and the 16 beats that it read are gone. Frame sync keeps the 32 beats of the window per context.
 
-- a lock one symbol off sees the alternating tail inverted, so P is negative;
-- a lock on a sidelobe inside the carrier (54 to 56 symbols early at rotation 2 in BPSK) sees no alternation, so P is near zero;
-- a lock with the timing half a symbol off samples the alternating rail at its zero crossings, so P is near zero.
+The one-beat hold is for OQPSK with the loops settled half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. This also holds across a job boundary, for example with the partial alignment-0 candidate on the last symbol of one job and the full UW in alignment 1 on the first symbol of the next.
 
-A right lock gives ``8 P / c`` of about 4. The threshold sits at a quarter of that because the timing loop can still be pulling in during the tail, and a threshold at half gave NO_UW on right locks at 6 dB to 8 dB (``curves-short`` on a trial model). The test needs the 16 beats before the window, so frame sync keeps 48 beats per context. Beats before the first beat of a context are taken as zero.
-
-OQPSK has no tail test. Its preamble Q is constant, so only the I rail alternates, and with the timing a quarter symbol off that rail turned away more right locks than wrong ones (the OQPSK bursts of ``curves-short`` at 4,800 baud, on a trial model).
-
-In ``curves-short`` (16,800 bursts per mode) the records with status OK and a wrong payload went from 3 to 0 in BPSK and from 165 to 102 in OQPSK, and QPSK stayed at 4. The OQPSK locks with a wrong pairing or rotation went from 60 to 16. Most of what is left are error runs that start after a right lock, which no test at the UW can see (71 in OQPSK, mostly in alignment 1, and 2 carrier slips in QPSK at 4 dB).
-
-The tail test still turns away a right lock now and then. In ``curves`` UW lock of BPSK at 6 dB stayed at 2,000 of 2,000 at both rates, but two BPSK bursts at 2,400 baud (6.75 dB and 7.25 dB) ended as NO_UW with ``8 P / c`` of 0.65 and 0.96, which moved the BPSK loss at 1e-3 at that rate from 0.14 dB to 0.58 dB.
-
-The one-beat hold is for OQPSK with the timing half a symbol off. Alignment 0 then pairs the I of a symbol with the Q of the one before. The UW sends the same bit on both rails, so that pairing passes both tests one beat before alignment 1 reaches the full UW, and its data have about a quarter of their bits wrong. With the hold the full correlation of the next beat wins. This also holds across a job boundary, for example with the partial alignment-0 candidate on the last symbol of one job and the full UW in alignment 1 on the first symbol of the next.
-
-OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols, whether or not its ``timed`` flag is set. A beat without ``timed`` is neither searched nor compared, and it cannot take a candidate, because no candidate is held before the first beat with ``timed`` set. A symbol at or above the limit that follows a held candidate is still searched. It can replace a candidate that was held below the limit, but a candidate held at or above the limit is taken on the next symbol beat whatever that beat gives. A burst is therefore locked by symbol limit + 1 at the latest.
+OQPSK has one more ambiguity. The timing and carrier loops can settle half a symbol late or early with the phase turned by 90 degrees. The timing acquisition sets both from the preamble, so this is rare, but at 4 dB and 5 dB the loops still reach that state during the UW now and then. A trial model that searched alignment 0 only gave 15 records with status OK and a wrong payload in the OQPSK runs of ``curves-short`` (one at 5 dB) against 8 with both alignments (all at 4 dB), so both alignments stay, and with them the hold. The decisions are then paired across symbols, and a half-symbol shift of OQPSK reflects the constellation, which no rotation undoes. For OQPSK, with symbol beat n carrying the soft pair (a(n), b(n)), the search therefore runs over two alignments: alignment 0 pairs (a(n), b(n)) and alignment 1 pairs (b(n-1), -a(n)), with -a taken as ``-1 - a`` on soft values so that it stays within -8 to 7 and keeps the mid-rise meaning. c is taken for both alignments and all four rotations. The best is the largest c, and on a tie the lower alignment and then the lower r. The alignment found at lock is used for every later pair (data and pilots) and for the Es/N0 values, which are paired the same way from the derotated values with a plain negation. In alignment 1 the oldest pair of the window needs the b of the beat before the window, so frame sync keeps the soft Q of the beat that last left the window with the window. The first beat of a context has no b(n-1), which is taken as zero. M is the same for both alignments. A symbol with index at or above the limit, before lock and with no candidate held, ends the burst as NO_UW with no symbols, whether or not its ``timed`` flag is set. A beat without ``timed`` is neither searched nor compared, and it cannot take a candidate, because no candidate is held before the first beat with ``timed`` set. A symbol at or above the limit that follows a held candidate is still searched. It can replace a candidate that was held below the limit, but a candidate held at or above the limit is taken on the next symbol beat whatever that beat gives. A burst is therefore locked by symbol limit + 1 at the latest.
 
 At lock the timestamp is formed from ``tau_uw = tau(k) - 124 * 2^16``, where tau(k) is the tau carried by the symbol beat that completed the UW (the held beat). For OQPSK the offset is 128 * 2^16 in alignment 0 and 130 * 2^16 in alignment 1. Then: ``ts = 256 S0 + (tau_uw >> 6) - 19584`` at 4,800 baud and ``256 S0 + (tau_uw >> 5) - 34944`` at 2,400, in 1/256 sample. The record holds ``ts >> 8`` and ``ts[7:0]``.
 
@@ -594,26 +581,24 @@ A payload of 256 data symbols or fewer has no pilot block, and nothing checks th
 
 - The reference ``W = tau - 2^18 n mod 2^32`` is taken on the beat that takes the UW, and again on the trigger beat of every passed pilot check.
 - Every later symbol beat of the context forms ``e = tau - 2^18 n - W mod 2^32`` as a 32-bit signed value. Pilot symbols and trigger beats are included. Job-end beats and tokens are not.
-- A beat with ``e > 81920`` or ``e < -81920`` ends the burst as LOST. The bound is 1.25 MF samples (5/16 symbol).
+- A beat with ``e > 98304`` or ``e < -98304`` ends the burst as LOST. The bound is 1.5 MF samples (3/8 symbol).
 
 On a symbol beat after lock the watch is tested first, before the pilot check and before the data write and payload test. A trigger beat is therefore tested against the reference from before its check, and a passed check then takes the new reference from that same beat. The beat that takes the UW is not tested, so a payload of one symbol is never tested. A burst that has finished is not tested again, because frame sync drops the later beats of a finished context until its next init, as it does for every finish.
 
 A burst ended by the watch holds the data symbols written before the failing beat, as a burst ended by a failed pilot block does. The symbol of the failing beat is not written, the slip field is 0, and the timestamp, rotation, frequency and Es/N0 are those of any locked burst. Per context frame sync keeps W (32 bits) in one more state word. Only bits 13:0 of n enter ``2^18 n mod 2^32``, so the test is a 32-bit three-input sum and a compare with a constant, which fits one pipeline stage.
 
-A symbol clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 over the 272 steps between two references, and a half-symbol slide of the OQPSK loops moves it by 131,072. The wander of right bursts is several times the drift of a clock offset. It comes from the jitter of the tracking loop at the lowest Eb/N0 of the runs and from timing that is still pulling in at lock, and we have no closed-form figure for it, so the bound is set from the measured distribution below. It does not separate right bursts from slides completely. A right OQPSK burst whose timing still pulls in at lock can pass it, and a slide that stops short of it is not seen. We measured the largest ``|e|`` of each burst on a trial model that kept the reference but did not end the burst:
+The bound is derived from the loop design. Between two references tau moves by the symbol clock offset and by the jitter of the timing loop, while a slide of half a symbol moves it by 131,072. A clock offset of 100 ppm moves tau by 26 units per step, at most 7,072 (0.108 MF samples) over the 272 steps between two references. The reference at lock carries the jitter of the acquisition loop and every later beat that of the tracking loop. For a loop of noise bandwidth Bn T on a detector of gain K per MF sample and output variance var(et), the timing variance is ``2 Bn T var(et) / K^2``. On random data the zero-crossing detector gives an output only on the symbols whose rail changes sign, half of them. Each such output carries the noise of one component, ``4096^2 / (2 Es/N0)`` in every mode, and the intersymbol interference of the pulse at the midpoint, ``0.0597 A^2`` for the rail amplitude A. The worst case is BPSK at the lowest Eb/N0 of the runs, 4 dB (Es/N0 2.512), with the data gain K = 1340 and Bn T of 0.0159 in acquisition and 0.0089 in tracking (Loop gains):
 
-=======================================================  ==========  ==========  ===========
-Largest ``|e|`` of a burst                               BPSK        QPSK        OQPSK
-=======================================================  ==========  ==========  ===========
-right record, ``curves-short``                           67,279      58,749      84,654
-right record, BER runs of ``curves``                     61,600      53,310      170,757
-OK with a wrong payload, ``curves-short``                none        15,850      523,300
-wrong-payload records above 81,920, ``curves-short``     none        0 of 4      32 of 102
-=======================================================  ==========  ==========  ===========
+.. code-block:: text
 
-The trial did not record the phase runs of ``curves``. Three right OQPSK bursts of the BER runs exceeded the bound. Their ``|e|`` grew steadily over the first 90 to 130 data symbols, as it does when the timing is still pulling in at lock.
+   var(et)           = (4096^2 / (2 * 2.512) + 0.0597 * 4096^2) / 2   = 2.171e6
+   var(et) / K^2     = 2.171e6 / 1340^2                               = 1.209 MF^2
+   sigma^2 at lock   = 2 * 0.0159 * 1.209                             = 0.0384 MF^2
+   sigma^2 tracking  = 2 * 0.0089 * 1.209                             = 0.0215 MF^2
+   sigma of e        = sqrt(0.0384 + 0.0215)                          = 0.245 MF
+   bound             = 0.108 + 4.85 * 0.245                           = 1.296 MF
 
-With the watch ``curves-short`` gives 0, 4 and 70 records with status OK and a wrong payload in BPSK, QPSK and OQPSK, where it gave 0, 4 and 102. The 32 it ends as LOST all have 256-symbol payloads, and their error runs were classed as 21 timing slips, 8 carrier slips and 3 locks in the wrong pairing or rotation. It also ends one right record as LOST (OQPSK at 2,400 baud and 5 dB, 256 symbols). In ``curves`` the BER losses at 1e-3 and the BPSK UW lock at 6 dB are those of the model without the watch, because every acquisition burst and every BPSK and QPSK burst of the BER runs ends as it did without the watch, and OQPSK still misses its BER target, with 4.87e-3 and 5.02e-3 at 9.5 dB at 4,800 and 2,400 baud (4.92e-3 and 5.03e-3 without the watch). A LOST record counts in the BER with every data symbol it does not hold as wrong. Three right OQPSK records of the BER runs end as LOST (4,800 baud, two at 6 dB and one at 8.25 dB). A further 41 OQPSK bursts that a failed pilot block ended as LOST now end as LOST earlier, on the beat where the watch trips, with the data symbols written before it.
+We round this up to 1.5 MF samples (98,304, 3/8 symbol). The linear figure leaves out decision errors, and the UW has only 11 transitions, so the jitter at lock is larger than the loop's steady state. A symbol-level simulation of the loop, with the UW, the registers and shifts of the text and coloured noise, gave 0.28 MF rms for e in the first reference period at 4 dB, and 4.85 times that is 1.47 MF. Most of the variance of e comes from the one reference taken at lock, so the values of e within a reference period are not independent, and 4.85 sigma is taken per reference period (below 1e-4 for Gaussian jitter, against several hundred checks per burst). The same simulation ended 22 to 28 of 8,000 right BPSK bursts at 4 dB as LOST with a bound of 1.0625 MF samples and 1 to 5 with 1.25. QPSK and OQPSK give a smaller sigma, 0.200 MF with K = 1895. A slide of the loops to the next symbol passes half a symbol on the way and is still seen.
 
 The watch cannot see every error run that starts after lock:
 
@@ -928,9 +913,11 @@ speed with all 32 backlogged                       2.42x        2.48x
 
 Clock gating adds no cycle, because every domain opens in the cycle its work arrives (see "Wake-up"). A domain that closes between two jobs of a context reopens when the next token is offered, and the stage counts above hold unchanged. If a domain enable does not meet timing and is registered instead, the domain's readies wait for the registered enable, and a token waits one cycle at that stage. With all four stages registered a job takes four more cycles, which gives 692 cycles at 4,800 baud, 346 cycles per input sample and 2.41 times real time with 32 contexts. Pulses must keep same-cycle enables in every case, because they are never held off.
 
-Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 12 state words of a context adds 13 and 12 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` jobs of four symbols took 38 cycles on average and 123 at most, and the longest were jobs that take the UW.
+Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 10 state words of a context adds 11 and 10 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` (default build) jobs of four symbols took 34 cycles on average and 119 at most, and the longest were jobs that take the UW.
 
 The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
+
+Until the timing is set, the four sums and nu0 take the first two of the back's estimate words, which are free once the loops run, and the set flag takes a spare bit of the base words. A job before the set therefore loads and stores 12 words instead of 10 and takes 681 cycles at 4,800 baud and 633 at 2,400. A job that closes a timing window also runs the CORDIC twice before its job-end beat and takes 715 and 669 cycles. There is one such job in every four before the set at 4,800 baud and one in eight at 2,400, and the set comes within 24 steps of the preamble start, so a burst has at most about six of them at 4,800 baud, where they run over the 688-cycle stage figure as the frequency-estimate jobs do. At 2,400 baud they stay within the pipeline rate of 672. The figures are from ``test-back-4800`` and ``test-back-2400``.
 
 The start estimate is ``128 (first - 3) - guard`` and allocation comes no earlier than the tick of frame f (sample ``128 f + 255``), so the backlog at allocation is at least ``128 (f - first) + 640 + guard`` samples. A carrier seen in every frame is confirmed at ``f - first = C - 1``. With the default guard of 256 this gives:
 
@@ -959,7 +946,7 @@ scanner FFT work            256 x 32      1P 256x32
 scanner history             1024 x 32     1P 1024x32
 scanner sum, floor and hot  256 x 74      1P 256x64 pairs
 context state               per unit      256 and 512-deep macros
-frame-sync state            32 x 12 x 64  1P 512x64
+frame-sync state            32 x 10 x 64  1P 512x64
 ==========================  ============  ======================
 
-Per context the frame-sync state holds the 48-beat soft window (384 bits, 12,288 bits for 32 contexts), the held UW candidate (63 bits: valid, taken-next, c, alignment, rotation, the tau of its beat and the Q before its window), the burst settings and results (256 bits) and the slip watch reference W (32 bits). These fill 12 words, and a context takes 16 addresses, so the macro is 512 deep with 4 words of each context unused.
+Per context the frame-sync state holds the 32-beat soft window (256 bits, 8,192 bits for 32 contexts), the held UW candidate (63 bits: valid, taken-next, c, alignment, rotation, the tau of its beat and the Q before its window), the burst settings and results (256 bits), the slip watch reference W (32 bits) and the soft Q of the beat before the window (4 bits). These fill 10 words, and a context takes 16 addresses, so the macro is 512 deep with 6 words of each context unused.

@@ -17,9 +17,7 @@
 #define PILOT_LENGTH 16
 #define PILOT_SPACING 256
 #define UW_RATIO 10 /* sixteenths of the window magnitude */
-#define PREAMBLE_TAIL 16
-#define TAIL_RATIO 8
-#define SLIP_BOUND 81920 /* tau units, 1.25 MF samples */
+#define SLIP_BOUND 98304 /* tau units, 1.5 MF samples */
 #define MAX_PAYLOAD 2048
 #define FREQ_SYMBOLS 32
 #define FREQ_LAGS 16
@@ -31,9 +29,15 @@
 #define GAIN_NUMERATOR 3536390726LL
 #define GAIN_MAX ((1LL << 24) - 1)
 #define OQPSK_TRANSITION 1830 /* mean of a rail half a symbol from its own strobe, times its decision */
+#define TIMING_WINDOW 16 /* steps */
 
 enum { MODE_BPSK, MODE_QPSK, MODE_OQPSK };
 enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
+
+/* the two magnitudes of a window of preamble at the nominal amplitude, halved, by mode */
+static const int64_t TIMING_THRESHOLD[3] = {107921, 107921, 76314};
+/* where the alternating component belongs after derotation, 2^-20 turn */
+static const int64_t TIMING_DIRECTION[3] = {0, 1 << 17, 0};
 
 /* WINDOWS PER RATE, IN SYMBOLS FROM THE START SAMPLE */
 typedef struct rate_plan {
@@ -98,6 +102,15 @@ struct cbd_demod {
   int uq_prev;
   int di_prev;
   int dq_prev;
+
+  /* timing acquisition */
+  int timed;
+  int timing_close; /* a step with k mod 16 = 15 ran in this job */
+  int32_t timing_ci;
+  int32_t timing_cq;
+  int32_t timing_si;
+  int32_t timing_sq;
+  int32_t nu_saved; /* nu at the previous close */
 
   /* frame sync */
   int finished;
@@ -430,19 +443,6 @@ static int pattern_corr(const cbd_demod *d, int alignment, long long first, int 
   return c;
 }
 
-/* Alternating preamble symbols just before the UW window, in the rotation of the UW */
-static int preamble_corr(const cbd_demod *d, int r) {
-  long long first = d->seen - UW_LENGTH - PREAMBLE_TAIL;
-  int c = 0;
-  for (int j = 0; j < PREAMBLE_TAIL; j++) {
-    int si = 0, sq = 0, di, dq, ri, rq;
-    if (first + j >= 0) beat_pair(d, 0, first + j, &si, &sq, &di, &dq);
-    rotate(r, si, sq, &ri, &rq);
-    c += (j & 1) ? projection(d, ri, rq) : -projection(d, ri, rq);
-  }
-  return c;
-}
-
 /* Returns 1 when the UW is taken on this beat, which is then the first data beat */
 static int uw_search(cbd_demod *d, long long index, uint32_t tau) {
   int alignments = d->mode == MODE_OQPSK ? 2 : 1;
@@ -471,10 +471,7 @@ static int uw_search(cbd_demod *d, long long index, uint32_t tau) {
 
   /* The ratio test makes the lock independent of the gain G, so a preamble sidelobe cannot pass it with an
      amplitude estimate that came out high. */
-  /* OQPSK has no tail test. Its preamble Q is constant, and with the timing a quarter symbol off the I rail
-     alone turned away more right locks than wrong ones. */
-  int tail_passed = d->mode == MODE_OQPSK || TAIL_RATIO * preamble_corr(d, best) >= best_c;
-  int found = best_c >= scaled(d, d->cfg.uw_thr) && 16 * best_c >= UW_RATIO * magnitude && tail_passed;
+  int found = best_c >= scaled(d, d->cfg.uw_thr) && 16 * best_c >= UW_RATIO * magnitude;
 
   /* A candidate is taken only when the next symbol beat does not beat it. In OQPSK with the timing half a symbol
      off, alignment 0 reaches the thresholds one beat before alignment 1 reaches the full UW. At or above the limit
@@ -579,7 +576,7 @@ static void data_beat(cbd_demod *d, long long m, long long index, uint32_t tau) 
 }
 
 /* BPSK takes only di for its soft values, the UW and the pilots. Its dq enters the Es/N0 estimate alone. */
-static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t tau) {
+static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t tau, int timed) {
   int slot = (int)(d->seen % BEAT_RING);
 
   if (d->finished) return;
@@ -594,7 +591,7 @@ static void frame_sync(cbd_demod *d, long long index, int di, int dq, uint32_t t
   d->beat_dq[slot] = dq;
   d->seen++;
   if (!d->locked) {
-    if (!uw_search(d, index, tau)) return;
+    if (!timed || !uw_search(d, index, tau)) return;
     slip_reference(d, index, tau);
   } else if (slipped(d, index, tau)) {
     finish(d, STATUS_LOST);
@@ -645,7 +642,8 @@ static void emit_symbol(cbd_demod *d, long long index, int di, int dq, uint32_t 
   record->field[CBD_OBS_TAU] = tau;
   record->field[CBD_OBS_THETA] = d->theta;
   record->field[CBD_OBS_NU] = d->nu;
-  frame_sync(d, index, di, dq, tau);
+  record->field[CBD_OBS_TIMED] = d->timed;
+  frame_sync(d, index, di, dq, tau, d->timed);
 }
 
 static void back_step(cbd_demod *d) {
@@ -705,6 +703,16 @@ static void back_step(cbd_demod *d) {
   d->di_prev = di;
   d->dq_prev = dq;
 
+  /* timing window */
+  if (!d->timed) {
+    int sign = (k & 1) ? -1 : 1;
+    d->timing_ci = (int32_t)wrap((int64_t)d->timing_ci + sign * di, 24);
+    d->timing_cq = (int32_t)wrap((int64_t)d->timing_cq + sign * dq, 24);
+    d->timing_si = (int32_t)wrap((int64_t)d->timing_si + sign * mdi, 24);
+    d->timing_sq = (int32_t)wrap((int64_t)d->timing_sq + sign * mdq, 24);
+    if (k % TIMING_WINDOW == TIMING_WINDOW - 1) d->timing_close = 1;
+  }
+
   /* loop update */
   int64_t kp = (d->tracking ? d->cfg.car_trk_kp : d->cfg.car_acq_kp) & 0xFFFF;
   int64_t ki = (d->tracking ? d->cfg.car_trk_ki : d->cfg.car_acq_ki) & 0xFFFF;
@@ -714,8 +722,11 @@ static void back_step(cbd_demod *d) {
   d->theta += (uint32_t)d->nu + (uint32_t)((uint64_t)(ec * kp) << 4);
   /* The timing integrator is held at zero until the UW is found. A pull-in from half a symbol off charged it to
      several percent of a symbol per step, and the timing then slid a whole symbol within the UW. */
-  if (d->tracking) d->iota = (int32_t)sat((int64_t)d->iota + rnd(et * kit, 16), 24);
-  d->tau += (4u << 16) + (uint32_t)asr(et * kpt, d->tracking ? 10 : 8) + (uint32_t)d->iota;
+  if (d->tracking && d->timed) d->iota = (int32_t)sat((int64_t)d->iota + rnd(et * kit, 16), 24);
+  if (d->timed)
+    d->tau += (4u << 16) + (uint32_t)asr(et * kpt, d->tracking ? 10 : 8) + (uint32_t)d->iota;
+  else
+    d->tau += 4u << 16;
   d->step++;
   d->job_steps++;
 }
@@ -773,6 +784,49 @@ static void estimate_phase(cbd_demod *d) {
   record->field[CBD_OBS_THETA] = d->theta;
 }
 
+/* With C = c u and S = s u, C + jS and C - jS turn by +-atan(s / c) about u. The difference of their angles is
+   twice the timing phase and the sum twice the direction of u, both modulo a turn, so the timing is taken modulo a
+   symbol and the carrier modulo half a turn. */
+static void estimate_timing(cbd_demod *d) {
+  uint32_t alpha, beta;
+  int64_t m1, m2;
+  int64_t correction = 0;
+  int64_t turn = 0;
+  int32_t nu_close = d->nu;
+
+  cordic((int64_t)d->timing_ci - d->timing_sq, (int64_t)d->timing_cq + d->timing_si, &alpha, &m1);
+  cordic((int64_t)d->timing_ci + d->timing_sq, (int64_t)d->timing_cq - d->timing_si, &beta, &m2);
+  if (m1 + m2 >= TIMING_THRESHOLD[d->mode]) {
+    int64_t difference = wrap((int64_t)alpha - beta, 20);
+    int64_t sum = wrap((int64_t)alpha + beta, 20);
+    correction = asr(difference, 2);
+    turn = wrap(asr(sum, 1) - TIMING_DIRECTION[d->mode], 19);
+    d->tau -= (uint32_t)correction;
+    d->theta += (uint32_t)turn << 12;
+    d->nu = d->nu_saved;
+    d->timed = 1;
+  }
+  d->nu_saved = nu_close;
+
+  obs_record *record = obs_add(d, CBD_OBS_TIMING);
+  record->field[CBD_OBS_I] = d->timing_ci;
+  record->field[CBD_OBS_Q] = d->timing_cq;
+  record->field[CBD_OBS_INDEX] = d->timing_si;
+  record->field[CBD_OBS_WORD] = d->timing_sq;
+  record->field[CBD_OBS_ANGLE] = alpha;
+  record->field[CBD_OBS_SHIFT] = beta;
+  record->field[CBD_OBS_MAGNITUDE] = m1 + m2;
+  record->field[CBD_OBS_TIMED] = d->timed;
+  record->field[CBD_OBS_TAU] = correction;
+  record->field[CBD_OBS_THETA] = turn;
+
+  d->timing_ci = 0;
+  d->timing_cq = 0;
+  d->timing_si = 0;
+  d->timing_sq = 0;
+  d->timing_close = 0;
+}
+
 static void mf_sample(cbd_demod *d, int wi, int wq) {
   long long j = d->w_count;
   d->w_i[j % W_RING] = wi;
@@ -812,7 +866,7 @@ static int z_at(const cbd_demod *d, long long m, int q) {
 int cbd_demod_job_decimated(cbd_demod *d, const int z[2 * JOB_DECIMATED]) {
   if (d->finished) return 1;
   obs_clear(d, CBD_OBS_Z, CBD_OBS_SYMBOL);
-  obs_clear(d, CBD_OBS_CORRECTION, CBD_OBS_LOCK);
+  obs_clear(d, CBD_OBS_CORRECTION, CBD_OBS_TIMING);
   if (d->lock_pending) d->tracking = 1;
   d->w_job_first = d->w_count;
   d->job_steps = 0;
@@ -842,6 +896,7 @@ int cbd_demod_job_decimated(cbd_demod *d, const int z[2 * JOB_DECIMATED]) {
     }
     mf_sample(d, (int)sat(rnd(acc_i, 15), 16), (int)sat(rnd(acc_q, 15), 16));
   }
+  if (d->timing_close) estimate_timing(d);
 
   if (d->finished_now) {
     d->finished_now = 0;
