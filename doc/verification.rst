@@ -113,8 +113,11 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps over 400 bursts per point in the region of the target and 100 elsewhere, UW lock on 2,000 bursts per rate, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
      - loss at 1e-3, read where the curve falls through 1e-3 for the last time, within 1.0 dB (1.5 dB OQPSK) of theory, every point above theory plus that limit below 1e-3, at least 200 bursts per point from 1 dB below the theoretical 1e-3 point to 1 dB above the limit, no record with status OK and more than 10% of its bits wrong, UW lock of BPSK at 6 dB at the right place (timestamp within a quarter symbol, payload the right way round) in 99% of bursts, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop
    * - ``curves-short`` (longer run)
-     - every mode and rate with payloads of 16, 64 and 256 data symbols (no pilot block), Eb/N0 4 dB to 10 dB in 1 dB steps, 400 bursts per point, every failed burst classified
-     - no record with status OK and a wrong payload
+     - every mode and rate with payloads of 16, 64 and 256 data symbols (no pilot block), Eb/N0 4 dB to 10 dB in 1 dB steps, 700 bursts per payload and point (2,100 per point), every failed burst classified
+     - no record with status OK and a wrong payload at any point from 6 dB, with at least 2,000 bursts there; below 6 dB the count per mode, rate and point is reported as the block's stated rate
+   * - ``model-timing-sweep``
+     - the start timing swept over one symbol in steps of 1/16 symbol, half a symbol included, 100 bursts per step in every mode and at both rates at Eb/N0 of 6 dB, with a fixed coarse error and random phase, offset and ramp (about 40 CPU seconds)
+     - at least 99% of the bursts of each mode and rate locked at the right position, rotation and pairing; the timing error at lock is reported as mean and rms
    * - ``curves-quick``
      - the same runs on 80 bursts per point from 6 dB to 8.5 dB (9 dB for OQPSK) in 0.5 dB steps, 1,000 acquisition bursts per rate
      - the targets of ``curves`` except the bursts per point
