@@ -597,25 +597,25 @@ The timing is set once from alternating-sign sums over the preamble, before the 
      - high
      - At the set the carrier phase is corrected by the phase of the alternating component (modulo half a turn) and nu is restored to its value at the previous close.
      - ``model-timing-sweep``, ``curves-short``
-     - pending
+     - yes
    * - T2
      - QPSK or OQPSK with the carrier a quarter turn off during the windows. Sums of one projection see only the cosine of the phase error, so no window reaches Tt, the timing is never set, and the burst ends as NO_UW although the four-rotation UW search would have found it.
      - medium
      - The four sums are complex (CI, CQ, SI, SQ in every mode), so the magnitude and the timing estimate do not depend on the carrier phase.
      - ``test-back-*`` (quarter-turn start), ``model-timing-sweep``
-     - pending
+     - yes
    * - T3
      - The step that spans the end of the carrier sees the transition, so a window that is only partly preamble is biased by about one step's amplitude: 0.15 MF samples at e = 0 and 0.29 at e = +1.9 with 8 preamble steps, noise-free.
      - low
      - None in the logic, because the loop pulls it in and no burst failed from it. The text states the bias.
      - ``model-timing-sweep``
-     - pending
+     - yes
    * - T4
      - Start timing exactly half a symbol off (e = +-2 and +-1.9), noise-free, preamble at steps 0, 8 and 12, every mode and both rates. No fault: BPSK at e = +2 gives C = 484, S = -65,536 and a correction of +2 MF samples, a whole-symbol shift, and the UW lock comes one index earlier at rotation 0 with no bit wrong. OQPSK locks in alignment 0.
      - none
      - None needed.
      - ``model-timing-sweep``, ``test-top-half-symbol``
-     - pending
+     - yes
    * - T5
      - A burst detected late, so that the loop start lies inside the preamble. Up to 12 symbols in, every mode locks. From 20 symbols in, BPSK at 1.8 MF samples off ends as NO_UW, and from 28 symbols in no window sets and every mode ends as NO_UW. The frequency and phase windows already fail there without this change, and the case lies outside the detection range that the windows are laid out for.
      - none
@@ -633,13 +633,13 @@ The timing is set once from alternating-sign sums over the preamble, before the 
      - none
      - None needed.
      - ``test-back-*``
-     - pending
+     - yes
    * - T8
      - The preamble tail test reads beats from before the set when the set comes late in the preamble, which lowers ``8 P / c`` to about 2. BPSK at 1.6 MF samples off gave no NO_UW in 600 runs at 6 dB and one in 600 at 5 dB.
      - low
-     - None in the text. Whether the tail test stays is decided by the curves on the new acquisition.
+     - The tail test was removed after the curves on the new acquisition (U4 and U5 below).
      - ``curves``, ``curves-short``
-     - pending
+     - yes
 
 Review of the tail test removal and the slip-watch bound
 --------------------------------------------------------
@@ -661,7 +661,7 @@ With the timing set from the preamble, the preamble tail test of the UW search a
      - high
      - The data gain is 0.654 A per transition (K = 1340 for BPSK, 1895 for QPSK and OQPSK) and var(et) includes the intersymbol interference, which gives sigma 0.245 MF and 1.296 MF at 4.85 sigma. The bound is 1.5 MF samples (98,304). The data rows of the loop table are corrected.
      - ``curves-short``, ``curves``
-     - pending
+     - yes
    * - U2
      - QPSK at 4 dB: the text took the noise per rail from the rail amplitude, which gives 0.113 MF where the text stated 0.16.
      - low
@@ -679,21 +679,21 @@ With the timing set from the preamble, the preamble tail test of the UW search a
      - none
      - None needed.
      - ``curves-short``, ``model-timing-sweep``
-     - pending
+     - yes
    * - U5
      - UW sidelobes against the carrier and the preamble with the timing set at the first preamble window or at the 24th preamble step, and a set from noise in the carrier. The largest sidelobe is c = 48 (BPSK) and 54 (QPSK) with the early set, and c of at most 45 with the late set. 4,000 bursts of each at 4 dB and 6 dB with a random set step gave no wrong lock. No fault.
      - none
      - None needed.
      - ``curves-short``, ``model-timing-sweep``
-     - pending
+     - yes
    * - U6
      - OQPSK alignment 1 and the pilot checks at offsets -1 and +1 with only the 32 beats of the window kept. Alignment 1 reads the Q of the beat 32 before the new one, the oldest stored beat, before the new beat replaces it, and the pilot windows stay within the stored beats. The Es/N0 window keeps its own Q from before the window. No fault.
      - none
      - None needed.
      - ``test-frame-sync``
-     - pending
+     - yes
 
 Risk
 ----
 
-Short payloads still carry the main risk. With no pilot block after it, an error run that starts after a right UW lock leaves an OK record, and ``curves-short`` counts such records in QPSK and OQPSK (see the README's known issues). The tail test and the hold do not reach them, and the slip watch ends only those whose timing moves past its bound (OQPSK from 102 to 70 records).
+Short payloads still carry the main risk. With the timing and carrier phase set from the preamble, ``curves-short`` gives no record with status OK and a wrong payload from 6 dB up, but at 4 dB a few QPSK and OQPSK bursts of 2,100 still end that way (see the README's known issues). The two events that no test after the UW can see are a carrier that stops where no pilot block follows (U3) and a half-symbol jump of an OQPSK signal, and both hold back the release.
