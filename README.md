@@ -99,7 +99,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - Rule 1 of the pilot check (the off-grid and other-alignment correlations) caught no failure on the new acquisition: a trial model without it gave the same OQPSK BER runs of `curves`. It is still in the block, with the pilot threshold of `SYNC_THR` that only it uses, because removing it changes the register map. The trial of the hold, the OQPSK alignment 1 and the slip watch showed that each still catches records with a wrong payload at 4 dB and 5 dB, so those stay.
 - A UW setting that starts with the last preamble symbol matches in full one beat early and is taken there, so `decode-uw-one-beat-early-bpsk-4800` of `model-decode` ends as LOST at its first pilot block. The preamble tail test that turned this lock away is gone, so with a payload of 256 data symbols or fewer such a setting would give an OK record one symbol off.
 - In runs of `test-top-half-symbol` on other seed names, made by hand on the acquisition before the timing set, a detection about 2.2 kHz below an OQPSK 4,800-baud burst, one of its preamble lines, ended as an OK record of a carrier that was never sent. No make target repeats those runs, and they were not run again on the new acquisition.
-- The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`) check records against the model but neither their status nor their payload. Their 32 carriers overlap, so their locked records hold wrong payloads, and the slip watch ends six of the twelve locked records of `test-top-capacity` as LOST.
+- The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`) check records against the model but neither their status nor their payload. Their 32 carriers overlap, so their locked records hold wrong payloads.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
 - With 32 bursts at 4,800 baud whose starts spread over six frames, 192 of 201 model runs give one record per burst (`model-capacity-spread`). In the other runs a carrier is seen in 9 frames, one short of C, and then hidden by its neighbours' preamble lines, so it gets neither a record nor a drop. All 32 are allocated when they start within three frames (`test-top-capacity-close`, `model-capacity-close`).
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
