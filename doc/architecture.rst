@@ -60,7 +60,9 @@ A burst is 128 carrier symbols, 32 alternating symbols, a 32-symbol unique word 
 Sample ring
 -----------
 
-Sample n (the count) is written at address ``n mod 8192``. The write has priority in every cycle. The read port serves the scanner and the job fetch, alternating when both wait. A read of sample n is issued only when n is below the write count, and the response flags ``lapped`` when n is below the write count minus 8,192 at the time of the read.
+Sample n (the count) is written at address ``n mod 8192``. The write has priority in every cycle. The read port serves the scanner and the job fetch, alternating when both wait. The response flags ``lapped`` when the sample index n is below the write count minus 8,192 at the time of the read.
+
+Neither client asks for a sample at or above the write count. The scanner reads frame f only after its tick, and the scheduler issues a job only once its last sample is written. The arbiter therefore takes a request without comparing its index with the count, and two assertions of ``cbd_sample_ring`` (``scan_request_written_a`` and ``fetch_request_written_a``) check the clients instead. A request for the newest sample can still meet that sample's RAM write, and it then waits for the port like any other read.
 
 Band scanner
 ------------

@@ -225,7 +225,7 @@ Where requests meet
 Resource                                    Outcome
 ==========================================  ====================================================================================
 ring RAM port                               the write wins. Reads wait. Scanner and job fetch alternate when both are waiting.
-ring read of an unwritten sample            never issued. A read waits until the sample has been written.
+ring read of an unwritten sample            never issued. The scanner and the job fetch ask only for written samples.
 job fetch of an overwritten sample          the job is void. Its outputs are dropped and the burst ends with OVERRUN.
 record output                               one record at a time, in the order the bursts finished
 two finishes for one context                the first to reach the record unit wins. The second is dropped. One record results.

@@ -119,8 +119,8 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - the same runs on 80 bursts per point from 6 dB to 8.5 dB (9 dB for OQPSK) in 0.5 dB steps, 1,000 acquisition bursts per rate
      - the targets of ``curves`` except the bursts per point
    * - ``test-ring-*``
-     - reset, back-to-back input, lookback straddling the wrap, reads racing the write, two clients, lapped flag, count steps at 2^16 and 2^17 samples with lapped reads, random traffic, macro build
-     - read at the write count, both clients waiting
+     - reset, back-to-back input, lookback straddling the wrap, reads raised in the write cycle of their own sample, two clients, lapped flag, count steps at 2^16 and 2^17 samples with lapped reads, random traffic, macro build
+     - both clients waiting
    * - ``test-scanner-*``, ``test-divider``
      - tones on and between bins, learning, silence, floor freeze, late frames, several tones, divider against integer division
      - late frame at the tick edge
@@ -573,7 +573,7 @@ The target fails when the list is missing or has a line it does not parse, names
      - awaited
      - ``test-top-slip-record``
 
-Both unreachable points were read from the RTL and the specification, not run. ``test-ring-race`` asks either client for the sample that the input offers in the same cycle, so the unit test still reaches both compares. Whether they stay in the ring is for the design review, since the interface note states that a read waits until its sample is written. ``test-top-overrun`` (a known issue, so outside the coverage set), ``test-top-reset-tone-full`` and ``test-top-slip-record`` are expected to hit some of the same points, and each awaited point names the one test in the coverage set that we expect to hit it first.
+Both unreachable points were read from the RTL and the specification, not run. The compares of the request index with the write count that they watched were then removed from ``cbd_sample_ring``, together with the two points, and assertions on the requests took their place (see Sample ring in ``architecture.rst``). The ring's unit testbench now raises a request only once its sample is counted. ``test-top-overrun`` (a known issue, so outside the coverage set), ``test-top-reset-tone-full`` and ``test-top-slip-record`` are expected to hit some of the same points, and each awaited point names the one test in the coverage set that we expect to hit it first.
 
 .. list-table::
    :header-rows: 1
@@ -589,8 +589,6 @@ Both unreachable points were read from the RTL and the specification, not run. `
      - every PSLVERR case: a read of a write-only or unknown address, a refused write, a partial strobe
    * - ``apb_write_at_tick_c``
      - a register write in the cycle of a frame tick
-   * - ``ring_fetch_at_write_count_c``, ``ring_scan_at_write_count_c``
-     - a read at the write count, for each client
    * - ``ring_both_clients_c``
      - both clients waiting for the read port
    * - ``ring_lapped_read_c``

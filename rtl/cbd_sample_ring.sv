@@ -140,8 +140,8 @@ module cbd_sample_ring #(
   logic    read_lapped;
 
   assign port_free = !write_q;
-  assign scan_ready = scan_req_valid_i && (scan_req_i.index < count_q);
-  assign fetch_ready = fetch_req_valid_i && (fetch_req_i.index < count_q);
+  assign scan_ready = scan_req_valid_i;
+  assign fetch_ready = fetch_req_valid_i;
 
   assign grant_scan = port_free && scan_ready && (!fetch_ready || priority_q == ClientScan);
   assign grant_fetch = port_free && fetch_ready && (!scan_ready || priority_q == ClientFetch);
@@ -264,9 +264,35 @@ module cbd_sample_ring #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) lap_limit == count_q - CountW'(Depth))
   else $error("cbd_sample_ring: lap limit %0d at count %0d", lap_limit, count_q);
 
-  read_behind_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> read_req.index < count_q)
-  else $error("cbd_sample_ring: read of sample %0d at write count %0d", read_req.index, count_q);
+  // Neither client asks for a sample before it is counted, so the arbiter does not compare
+  // indices with the count
+  scan_request_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   scan_req_valid_i |-> scan_req_i.index < count_q)
+  else
+    $error(
+        "cbd_sample_ring: scanner request for sample %0d at write count %0d",
+        $sampled(
+            scan_req_i.index
+        ),
+        $sampled(
+            count_q
+        )
+    );
+
+  fetch_request_written_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fetch_req_valid_i |-> fetch_req_i.index < count_q)
+  else
+    $error(
+        "cbd_sample_ring: fetch request for sample %0d at write count %0d",
+        $sampled(
+            fetch_req_i.index
+        ),
+        $sampled(
+            count_q
+        )
+    );
 
   read_not_during_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> !write_q)

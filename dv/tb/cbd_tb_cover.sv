@@ -50,18 +50,6 @@ module cbd_tb_cover (
 
   // SAMPLE RING
 
-  logic ring_fetch_at_count;
-  logic ring_scan_at_count;
-
-  assign ring_fetch_at_count = tb_cbd_top.u_dut.u_ring.fetch_req_valid_i &&
-      tb_cbd_top.u_dut.u_ring.fetch_req_i.index == tb_cbd_top.u_dut.u_ring.count_q;
-  assign ring_scan_at_count = tb_cbd_top.u_dut.u_ring.scan_req_valid_i &&
-      tb_cbd_top.u_dut.u_ring.scan_req_i.index == tb_cbd_top.u_dut.u_ring.count_q;
-
-  ring_fetch_at_write_count_c : cover property (disable iff (!block_rst_n) ring_fetch_at_count);
-
-  ring_scan_at_write_count_c : cover property (disable iff (!block_rst_n) ring_scan_at_count);
-
   ring_both_clients_c :
   cover property (disable iff (!block_rst_n)
       tb_cbd_top.u_dut.u_ring.scan_ready && tb_cbd_top.u_dut.u_ring.fetch_ready);

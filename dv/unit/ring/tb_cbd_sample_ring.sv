@@ -108,6 +108,8 @@ module tb_cbd_sample_ring;
 
   // CLIENT DRIVERS
 
+  // A request is raised only once its sample is counted, because the scanner and the front never
+  // ask for a later one and the ring asserts that they do not.
   longint unsigned queue_index[Clients][$];
   int client_gap[Clients] = '{0, 0};
 
@@ -117,7 +119,7 @@ module tb_cbd_sample_ring;
       req[c] = '0;
       forever begin
         @(negedge clk);
-        if (queue_index[c].size() > 0) begin
+        if (queue_index[c].size() > 0 && queue_index[c][0] < sent) begin
           req_valid[c] = 1'b1;
           req[c].index = queue_index[c].pop_front();
           do @(posedge clk); while (!req_ready[c]);
@@ -147,6 +149,7 @@ module tb_cbd_sample_ring;
   longint unsigned ticks_seen = 0;
   longint unsigned both_waiting = 0;
   longint unsigned blocked_by_write = 0;
+  longint unsigned own_write_waits = 0;  // requests in the write cycle of their own sample
   int errors = 0;
   bit accepted_last = 1'b0;
   int last_grant = Fetch;
@@ -217,6 +220,11 @@ module tb_cbd_sample_ring;
         if (accepted_last && (granted[Scan] || granted[Fetch]))
           fail("read granted in a write cycle");
         if (accepted_last && (eligible[Scan] || eligible[Fetch])) blocked_by_write++;
+        for (int c = 0; c < Clients; c++) begin
+          if (req_valid[c] && req[c].index >= sent)
+            fail($sformatf("client %0d asks for sample %0d at count %0d", c, req[c].index, sent));
+          if (accepted_last && req_valid[c] && req[c].index == sent - 1) own_write_waits++;
+        end
         if (!accepted_last && (eligible[Scan] || eligible[Fetch]) && !(granted[Scan] || granted[Fetch])) begin
           fail("free port left idle with a readable request");
         end
@@ -345,7 +353,7 @@ module tb_cbd_sample_ring;
       for (int n = 0; n < 40; n++) begin
         longint unsigned target;
         target = sent;
-        // Ask for the sample the input offers in this cycle, on either client
+        // Either client asks for a sample in the cycle its write takes the port
         input_limit = sent + 3;
         input_gap = gaps[g];
         queue_index[n%2].push_back(target);
@@ -356,6 +364,8 @@ module tb_cbd_sample_ring;
       end
     end
     input_limit = '1;
+    if (own_write_waits < 160)
+      fail($sformatf("only %0d requests met the write of their own sample", own_write_waits));
   endtask
 
   task automatic test_both();
