@@ -229,6 +229,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-reset-overrun``
      - the eight bursts of the stretch twice: a reset 8,448 samples into the stretch, before any record has left, and a reset while the fifth OVERRUN record waits on a stalled sink after the first four have raised the unmasked overrun interrupt, each followed by a QPSK burst at 4,800 baud
      - a sample accepted, an APB write set up and ``m_axis_tready_i`` high in the first cycle after each reset, every register at its reset value after the first, the four OVERRUN records sent before the second reset as under Reference model, the records after each reset word for word and equal to the transmitted bits. In the coverage build it hits the six cover points of ``test-top-overrun``, ``reset_in_traffic_c``, ``sample_after_reset_c`` and ``apb_setup_after_reset_c``. 5.8 million cycles, 32 s wall and 57 s of CPU with the compile
+   * - ``test-top-write-tick``
+     - at 64 cycles per sample, ``CTRL`` written with the scanner enable set in the tick cycle of frame 4 and cleared one cycle before the tick of frame 9, then, after ``CNT_CLEAR``, set one cycle before the tick of frame 14 and cleared in the tick cycle of frame 19
+     - each access phase ending on the intended edge, counted from the edge that accepted the tick's sample, ``CNT_FRAMES`` at 4 (frames 5 to 8) and then at 6 (frames 14 to 19), so a write in the tick cycle of frame f is first seen by frame f + 1 and one a cycle earlier by frame f, and the counters equal to the model, which takes every write with its tick flag. In the coverage build it hits ``apb_write_at_tick_c``. 0.22 million cycles, 3.1 s wall with the compile
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)
@@ -573,7 +576,7 @@ The target fails when the list is missing or has a line it does not parse, names
      - awaited
      - ``test-top-slip-record``
 
-Both unreachable points were read from the RTL and the specification, not run. The compares of the request index with the write count that they watched were then removed from ``cbd_sample_ring``, together with the two points, and assertions on the requests took their place (see Sample ring in ``architecture.rst``). The ring's unit testbench now raises a request only once its sample is counted. ``test-top-overrun`` (a known issue, so outside the coverage set), ``test-top-reset-tone-full`` and ``test-top-slip-record`` are expected to hit some of the same points, and each awaited point names the one test in the coverage set that we expect to hit it first.
+Both unreachable points were read from the RTL and the specification, not run. The compares of the request index with the write count that they watched were then removed from ``cbd_sample_ring``, together with the two points, and assertions on the requests took their place (see Sample ring in ``architecture.rst``). The ring's unit testbench now raises a request only once its sample is counted. ``test-top-write-tick`` hits ``apb_write_at_tick_c``, so that line left the list too. ``test-top-overrun`` (a known issue, so outside the coverage set), ``test-top-reset-tone-full`` and ``test-top-slip-record`` are expected to hit some of the same points, and each awaited point names the one test in the coverage set that we expect to hit it first.
 
 .. list-table::
    :header-rows: 1
@@ -588,7 +591,7 @@ Both unreachable points were read from the RTL and the specification, not run. T
    * - ``apb_error_read_c``, ``apb_error_write_c``, ``apb_error_strobe_c``
      - every PSLVERR case: a read of a write-only or unknown address, a refused write, a partial strobe
    * - ``apb_write_at_tick_c``
-     - a register write in the cycle of a frame tick
+     - a register write in the cycle of a frame tick (``test-top-write-tick``)
    * - ``ring_both_clients_c``
      - both clients waiting for the read port
    * - ``ring_lapped_read_c``

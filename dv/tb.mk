@@ -17,6 +17,7 @@ TB_TESTS := modes-4800 modes-2400 moderate lost no-uw apb reset writes long-burs
 TB_TESTS += half-symbol
 TB_TESTS += late-frames tone-full interrupts slip-record reset-tone-full tone-full-alloc
 TB_TESTS += reset-overrun
+TB_TESTS += write-tick
 
 TB_KNOWN_ISSUES :=
 TB_KNOWN_ISSUES += overrun

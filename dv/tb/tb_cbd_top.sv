@@ -34,6 +34,7 @@ module tb_cbd_top;
   bit out_of_reset_seen;
   longint unsigned first_ready_cycle;  // first edge that samples the block out of reset
   longint unsigned first_sample_cycle;  // edge that accepted sample 0
+  longint unsigned last_sample_cycle;  // edge that accepted the newest sample
   logic first_ready_tready;  // m_axis_tready_i on the first ready edge
 
   always @(posedge clk or negedge rst_n) begin
@@ -1011,6 +1012,7 @@ module tb_cbd_top;
         first_sample_cycle = cycle;
       end
       sample_count++;
+      last_sample_cycle = cycle;
       source_taken = 1'b1;
       collect_model_records();
     end

@@ -98,6 +98,7 @@ endtask
 `include "cbd_test_interrupts.svh"
 `include "cbd_test_slip_record.svh"
 `include "cbd_test_overrun.svh"
+`include "cbd_test_write_tick.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -142,6 +143,7 @@ task automatic run_test(string name);
     "reset_tone_full": fork test_reset_tone_full(seed_name); join
     "overrun": fork test_overrun(seed_name); join
     "reset_overrun": fork test_reset_overrun(seed_name); join
+    "write_tick": fork test_write_tick(seed_name); join
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
