@@ -71,8 +71,8 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | false sync on noise only, per scanner frame | 0.1% | 0 of 20,000 frames at each rate | `false-sync` |
 | frequency-estimate variance over the Cramér-Rao bound at 6 dB, 4,800 / 2,400 baud | 2 | 1.82 / 1.92 | `curves` |
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
-| setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.08 ns by the synthesis tool's estimate of the layout, -3.03 ns in the netlist as written (178 endpoints, -151 ns in all), on the RTL before the timing acquisition | `synth` |
-| cells, area and flops, whole block | none set | 220,921 cells, 7.87 mm2 (4.44 mm2 in 15 SRAM macros), 34,784 flops | `synth` |
+| setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.07 ns by the synthesis tool's estimate of the layout, -2.76 ns in the netlist as written (159 endpoints, -93.8 ns in all) | `synth` |
+| cells, area and flops, whole block | none set | 221,955 cells, 7.88 mm2 (4.44 mm2 in 15 SRAM macros), 34,771 flops | `synth` |
 | layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (about 257,000 cells, 3.69 mm2 of cells and 4.44 mm2 of macros in all). The scanner (21,002 cells) was laid out on its RTL before the quiet checks, which do not reach the netlist. The frame sync was laid out before the finishing-pulse fix and the timing acquisition, the back before the timing acquisition, and the other six on the RTL before the shared flop-RAM row and register-unit tables | `pnr` |
 | setup and hold slack of the 9 laid-out units, slow and fast corner | 0 | worst setup +1.13 ns (ring, slow corner), worst hold +0.029 ns (scanner, fast corner) | `pnr` |
 | routed netlist of each unit equal to its RTL | proved | 8 of 9 proved (ring, register file, record unit, scheduler, frame sync with the slip watch, allocator, front, back), scanner undecided on the RTL before its clock split and not run after it (miss) | `pnr`, `equivalence` |
@@ -106,7 +106,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - At Eb/N0 of 20 dB a 4,800-baud burst's lower preamble line, followed by its UW and data spectrum, gave 10 sightings and a second detection in 3 of 10 filler sequences of `model-line-segment`. With free contexts that is a stray record with status NO_UW.
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
-- The netlist as written misses 64 MHz at the slow corner on 178 endpoints (`synth`): the back's shared multipliers (-3.03 ns, best -1.98 ns in five attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products and shared FFT multiplier (-1.86 ns, two attempts), the allocator's start sample after the 48-way entry selection (-1.05 ns, one attempt) and the scheduler's issue borrow chain from the ring count (-0.92 ns, two attempts). These figures move by up to 2 ns between runs in units that did not change. The tool's estimate of the layout meets the clock, and every unit meets it after layout at both corners (`pnr`).
+- The netlist as written misses 64 MHz at the slow corner on 159 endpoints (`synth`): the back's shared multipliers (-2.76 ns on 72 endpoints; best -1.98 ns in five earlier attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products (-1.61 ns on 42, two attempts), the allocator's start sample after the 48-way entry selection (-0.16 ns on 43, one attempt) and the Es/N0 engine's square in the frame sync (-0.49 ns on 2). These figures move by up to 2 ns between runs in units that did not change. The tool's estimate of the layout meets the clock, and every unit met it after layout at both corners (`pnr`, on earlier RTL for the back and frame sync).
 - The equivalence proof of the routed scanner is not decided (two attempts). In the synthesis tool's provable mode it ran out of its hour with 38 compare points open, all on the registered product of the shared multiplier, and a run of the default build had no verdict after 42 minutes, both on a heavily loaded machine (`equivalence-cbd_scanner`). The next `make pnr` gives it two hours, which has not been tried. The other eight routed units are proved equal to their RTL, with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker. The frame sync's proof had been undecided because its state store ran over 16 addresses where the state has 11 words and read write data past the state. The store now ends after the last word, as the cycle budget has it.
 - Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
 - The frame sync and the scanner are synthesized for layout in the synthesis tool's provable mode. For the frame sync it costs about 16% in cells and 3.4 ns of setup slack at the slow corner, and a build without it has not been tried since the store fix. The scanner is smaller and faster in that mode. The mode does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
