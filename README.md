@@ -124,6 +124,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
 - Coverage misses 15 of the 40 cover points of the test plan (`coverage`). Two of them (a ring read at the write count, for each client) cannot be reached from the ports. Twelve, among them an abort in the scheduler and the front, an OVERRUN record, a record with the slip field set, a full tone table and the drop, overrun and late-frame interrupts, wait for top-level tests that are not merged yet. No test times a register write to the cycle of a frame tick. `dv/coverage_unhit.tsv` lists all 15, and the target fails on any other point that is not hit. The branches of `cbd_divider`, `cbd_regs`, `cbd_scheduler` and `cbd_ram_row` are below 90% each (the hold arms of gated register banks, which only the runs with the gates forced open take, are not in the coverage set). Verilator gives no counter to 91 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. The whole test command takes about 115 CPU minutes, so CI on two cores is estimated at about 59 minutes, at its limit of 60, and has not been timed (see `doc/verification.rst`, "CI run time").
+- A coverage run counts as passed with fewer than 200 assertion errors, because the coverage build lets the testbench reach its PASSED line after an assertion fails. In that build the valid and ready hold checks fire a few times around the resets of `test-top-reset-traffic` (4) and `test-top-reset-overrun` (10), where the simulator reports none; the cause has not been found. The same tests in `make test` fail on any assertion.
 - The top-level tests on the PDK's SRAM macro and clock-gate cell models (`test-top-macros-modes-4800`, `-modes-2400` and `-capacity`) run as `make test-macros`, outside `make test` and CI. They read a copy of the PDK cell models without specify blocks, because the cell's zero-delay module paths made them slow even with the simulator's option that drops specify blocks. All three passed, with the same record digests as the RTL runs, in 12, 20 and 105 minutes on a loaded machine, but on the RTL before the scanner's engine clock was split. The gate-level runs (`gatesim`) still read the PDK models as shipped.
 
 The tools are described in `tools/README.rst`.
