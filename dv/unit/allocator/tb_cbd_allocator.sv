@@ -3,6 +3,7 @@
 module tb_cbd_allocator;
 
   timeunit 1ns; timeprecision 1ps;
+  localparam int unsigned MaxErrors = 20;  // ahead of the simulator's own limit of 200
 
   localparam realtime ClockPeriod = 15.625ns;
   localparam int unsigned CyclesPerSample = 4;
@@ -406,6 +407,7 @@ module tb_cbd_allocator;
   function automatic void fail(string message);
     errors++;
     $error("%s: %s", test_name, message);
+    if (errors >= MaxErrors) $fatal(1, "tb_cbd_allocator: too many failed checks");
   endfunction
 
   function automatic void check_token(token_s expected);

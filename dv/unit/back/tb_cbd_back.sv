@@ -3,6 +3,7 @@
 module tb_cbd_back;
 
   timeunit 1ns; timeprecision 1ps;
+  localparam int unsigned MaxErrors = 20;  // ahead of the simulator's own limit of 200
 
   import cbd_pkg::*;
   import cbd_back_model_pkg::*;
@@ -89,6 +90,7 @@ module tb_cbd_back;
     if (!ok) begin
       errors++;
       $error("tb_cbd_back: %s", what);
+      if (errors >= MaxErrors) $fatal(1, "tb_cbd_back: too many failed checks");
     end
   endfunction
 

@@ -3,6 +3,7 @@
 module tb_cbd_front;
 
   timeunit 1ns; timeprecision 1ps;
+  localparam int unsigned MaxErrors = 20;  // ahead of the simulator's own limit of 200
 
   import cbd_pkg::*;
   import cbd_tables_pkg::DECIM;
@@ -80,6 +81,7 @@ module tb_cbd_front;
     if (!ok) begin
       errors++;
       $error("tb_cbd_front: cycle %0d: %s", cycle, what);
+      if (errors >= MaxErrors) $fatal(1, "tb_cbd_front: too many failed checks");
     end
   endfunction
 

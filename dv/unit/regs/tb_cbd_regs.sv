@@ -3,6 +3,7 @@
 module tb_cbd_regs;
 
   timeunit 1ns; timeprecision 1ps;
+  localparam int unsigned MaxErrors = 20;  // ahead of the simulator's own limit of 200
 
   localparam realtime ClockPeriod = 15.625ns;
   localparam longint unsigned WatchdogCycles = 1_000_000;
@@ -199,6 +200,7 @@ module tb_cbd_regs;
   function automatic void fail(string message);
     errors++;
     $error("%s: %s", test_name, message);
+    if (errors >= MaxErrors) $fatal(1, "tb_cbd_regs: too many failed checks");
   endfunction
 
   function automatic void expect_equal(string what, longint value, longint expected);

@@ -3,6 +3,7 @@
 module tb_cbd_scanner;
 
   timeunit 1ns; timeprecision 1ps;
+  localparam int unsigned MaxErrors = 20;  // ahead of the simulator's own limit of 200
 
   import cbd_pkg::*;
   import cbd_tables_pkg::*;
@@ -131,6 +132,7 @@ module tb_cbd_scanner;
   task automatic fail(string message);
     errors++;
     $error("tb_cbd_scanner: cycle %0d: %s", cycle, message);
+    if (errors >= MaxErrors) $fatal(1, "tb_cbd_scanner: too many failed checks");
   endtask
 
   function automatic int clamp12(real value);
