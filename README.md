@@ -37,7 +37,7 @@ The test command, which CI runs through `.ci/run`, is:
 make -j$(nproc) coverage formal mutants lint test elab
 ```
 
-`lint` runs Verilator and slang on the four shipped builds. `test` runs the unit and top-level tests, the model checks, the proofs and the planted-fault runs on fixed seeds. `elab` runs the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets. `formal` runs every proof and reachability run, and `mutants` plants each of the 30 table rows in a copy and runs its test or the equivalence proof of its row. `coverage` runs every top-level test of the default build in a Verilator build and fails below 90% of RTL lines or branches, and it lists the test plan's cover points as hit or not. Tests listed as known issues run at the end of `make test` and are reported without failing it.
+`lint` runs Verilator and slang on the four shipped builds. `test` runs the unit and top-level tests, the model checks, the proofs and the planted-fault runs on fixed seeds. `elab` runs the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets. `formal` runs every proof and reachability run, and `mutants` plants each of the 30 table rows in a copy and runs its test or the equivalence proof of its row. `coverage` runs every top-level test of the default build in a Verilator build and fails below 90% of RTL lines or branches, and it fails on a cover point of the test plan that is not hit, unless `dv/coverage_unhit.tsv` lists it with its reason (the list is empty now). Tests listed as known issues run at the end of `make test` and are reported without failing it.
 
 Longer runs have targets of their own:
 
