@@ -470,6 +470,8 @@ Each symbol beat carries the flag ``timed``, which is 1 when the timing was set 
 
 Per context the back keeps CI, CQ, SI, SQ, nu0 and the set flag until the set. The timing estimate runs at the end of the job, after its last step and before its job-end beat, like the frequency and phase estimates.
 
+With the start timing swept over a whole symbol in sixteenths at 6 dB, 1,600 bursts per mode and rate, 99.88% to 100% of the bursts lock at the right position, rotation and pairing, with a timing error at lock of 0.13 to 0.17 MF samples rms (``model-timing-sweep``). The OQPSK BER loss at 1e-3 went from above 1e-3 up to 9.5 dB to 0.39 dB and 0.55 dB at 4,800 and 2,400 baud (``curves``). The first text, with one real projection per mode and no carrier correction, left OQPSK at 1.93 dB in ``curves-quick`` on a trial model.
+
 Symbols out
 ~~~~~~~~~~~
 
