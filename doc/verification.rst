@@ -618,7 +618,7 @@ Both unreachable points were read from the RTL and the specification, not run. T
    * - ``irq_clear_at_record_c``, ``irq_clear_at_record_event_c``
      - a W1C of the record bit in the cycle its last word is accepted at the ports, and in the cycle of the block's record event (``test-top-interrupts``)
 
-The figures and the list of points not hit above come from a run of the whole target before the tests of late frames, the tone table, the interrupts and the slip field were added, and the whole target has not been run since. Each of those tests passed in the coverage build on its own (``make build/coverage/<test>.dat``), and together they hit these points: ``scanner_late_frame_c`` and ``irq_scan_late_c`` (``test-top-late-frames``), ``alloc_tone_full_c`` and ``alloc_ignored_c`` (``test-top-tone-full``, ``test-top-reset-tone-full``), ``record_slip_c`` (``test-top-slip-record``), and ``irq_drop_c``, ``irq_record_c``, ``irq_clear_at_record_c`` and ``irq_clear_at_record_event_c`` (``test-top-interrupts``). ``test-top-tone-full-alloc`` joined the coverage runs when its fault was fixed (D18 in ``doc/design_review.rst``), and it has not been run in the coverage build. In the coverage build ``test-top-interrupts`` took 473 CPU seconds, as long as ``test-top-drop``, so it starts with the long runs.
+The figures and the list of points not hit above come from a run of the whole target before the tests of late frames, the tone table, the interrupts and the slip field were added. The run of commit 33edac3 with those tests hits every point. Each of those tests passed in the coverage build on its own (``make build/coverage/<test>.dat``), and together they hit these points: ``scanner_late_frame_c`` and ``irq_scan_late_c`` (``test-top-late-frames``), ``alloc_tone_full_c`` and ``alloc_ignored_c`` (``test-top-tone-full``, ``test-top-reset-tone-full``), ``record_slip_c`` (``test-top-slip-record``), and ``irq_drop_c``, ``irq_record_c``, ``irq_clear_at_record_c`` and ``irq_clear_at_record_event_c`` (``test-top-interrupts``). ``test-top-tone-full-alloc`` joined the coverage runs when its fault was fixed (D18 in ``doc/design_review.rst``), and it has not been run in the coverage build. In the coverage build ``test-top-interrupts`` took 473 CPU seconds, as long as ``test-top-drop``, so it starts with the long runs.
 
 CI run time
 -----------
