@@ -2,7 +2,7 @@
 
 Centralia-BDM is a 32-context burst PSK demodulator for the regenerative UHF payload of a LEO data-collection satellite. It scans a 76.8 ksps complex band for carrier tones, assigns each new burst to a context, runs every busy context through one shared, time-multiplexed pipeline with per-context state in SRAM, and sends each burst out as a record of header words and 4-bit soft symbols. It demodulates BPSK, QPSK and OQPSK at 2,400 and 4,800 baud. The RTL is hand-written SystemVerilog for IHP SG13G2 with one 64 MHz clock.
 
-Version 1.0 is not released. Every feature of the requirements is built, and the model gives no record with status OK and a wrong payload at Eb/N0 of 6 dB and above. What holds the release back is in the known issues: a carrier that stops where no pilot block follows, or a half-symbol jump of an OQPSK signal, still leaves an OK record with noise or wrong data after the event, the netlist as written misses 64 MHz, the scanner's routed netlist is not proved equal to its RTL, and the back and frame sync have not been laid out again since the timing acquisition changed them.
+Version 1.0 is not released. Every feature of the requirements is built, and the model gives no record with status OK and a wrong payload at Eb/N0 of 6 dB and above in `curves-short`. What holds the release back is in the known issues: a carrier that stops where no pilot block follows, or a half-symbol jump of an OQPSK signal, still leaves an OK record with noise or wrong data after the event, the netlist as written misses 64 MHz, the scanner's routed netlist is not proved equal to its RTL, and the back and frame sync have not been laid out again since the timing acquisition changed them.
 
 ```
  s_axis -> sample ring (8192 x 24) -> band scanner -> peaks -> allocator -> init tokens
