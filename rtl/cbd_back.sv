@@ -642,8 +642,8 @@ module cbd_back #(
           end
         end
 
-        // The corrections go to the state stored for the next job. nu0 takes nu after the set
-        // test, so a set restores nu from the close before.
+        // The corrections go to the state stored for the next job. A set restores nu from the
+        // close before, and nu0 then takes the nu of this close as it was before the restore.
         StTiming: begin
           if (timing_done) begin
             if (timing_set) begin

@@ -41,8 +41,9 @@ enum {
   CBD_OBS_CORRECTION, /* frequency correction made in the job: WORD (the delta), ANGLE, SHIFT */
   CBD_OBS_ESTIMATE,   /* phase and amplitude estimate made in the job: GAIN, MAGNITUDE, ANGLE, THETA */
   CBD_OBS_LOCK,       /* UW found in the job: INDEX of the last UW symbol, ROTATION, CORRELATION, ALIGNMENT */
-  CBD_OBS_TIMING,     /* timing window closed at the job end: I (C), Q (S), ANGLE, MAGNITUDE, TIMED, TAU (the
-                         correction subtracted) */
+  CBD_OBS_TIMING,     /* timing window closed at the job end: I (CI), Q (CQ), INDEX (SI), WORD (SQ), ANGLE (alpha),
+                         SHIFT (beta), MAGNITUDE (m1 + m2), TIMED, TAU (the correction subtracted), THETA (the
+                         turn added, in 2^-20 turn) */
   CBD_OBS_KINDS
 };
 
