@@ -69,7 +69,7 @@ Band scanner
 
 Frame f covers samples 128 f to 128 f + 255. The cycle in which sample 128 f + 255 is written is the tick of frame f. The scanner processes frame f after its tick when the scanner enable was set at the tick. The settings used for frame f are those in the registers at the tick (a write in the tick cycle itself is not seen).
 
-If frame f has not started processing by the tick of frame f + 1, the scanner skips every frame up to the newest ticked one, counts one late event and restarts its learning period. A frame that starts in the cycle of the next tick is not late. This can only happen above the guaranteed scanner rate. A tick with the scanner enable clear also restarts the learning period, and a frame still pending at that tick counts as late.
+If frame f has not started processing by the tick of frame f + 1, the scanner skips every frame up to the newest ticked one, counts one late event and restarts its learning period. A frame that starts in the cycle of the next tick is not late. This can only happen above the guaranteed scanner rate, which depends on the number of demodulating contexts (see ``interface.rst``). Each allocation holds the allocator in its lookup step while its init token waits for the scheduler and the front, and the peak FIFO of four entries then stops the bin pass behind it. A tick with the scanner enable clear also restarts the learning period, and a frame still pending at that tick counts as late. A frame that has started is processed to its end.
 
 Window and FFT
 ~~~~~~~~~~~~~~
@@ -170,7 +170,7 @@ Each peak of frame f is handled in bin order:
 
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
-3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments if the entry has taken no earlier peak in frame f, and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
+3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments if the entry has taken no earlier peak in frame f, and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
 4. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
 5. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
@@ -319,7 +319,7 @@ Symbol numbers here count MF samples, so they lag the input by the filter delay 
 Frequency estimate
 ~~~~~~~~~~~~~~~~~~
 
-With ``v[k] = w[4 k]`` for the 32 symbols of the window (k counted from the window start), we form ``R = sum over m = 1..16 of sum over k = 16..31 of v[k] * conj(v[k - m])``, with 64-bit accumulators for the real and imaginary parts. Every lag has 16 terms, so the mean lag is 8.5 and the angle of R grows linearly with the offset. This is the estimator of Luise and Reggiannini with M = 16, which stays within a factor of 2 of the Cramér-Rao bound at the SNRs of interest, where a one-lag estimator is 3 to 5 times worse.
+With ``v[k] = w[4 (s + k)]`` for the 32 symbols of the window, where s is the first symbol of the window, we form ``R = sum over m = 1..16 of sum over k = 16..31 of v[k] * conj(v[k - m])``, with 64-bit accumulators for the real and imaginary parts. Every lag has 16 terms, so the mean lag is 8.5 and the angle of R grows linearly with the offset. This is the estimator of Luise and Reggiannini with M = 16, which stays within a factor of 2 of the Cramér-Rao bound at the SNRs of interest, where a one-lag estimator is 3 to 5 times worse.
 
 R is shifted right by the smallest s that brings both parts into the range of 23-bit signed numbers, and the CORDIC gives its angle a (20 bits, turns). The DDS correction is ``rnd(a * K, 8)`` with K = 7710 at 4,800 baud and 3855 at 2,400, where a is taken as a signed 20-bit number. The range is +-282 Hz at 4,800 baud and +-141 Hz at 2,400.
 
@@ -405,7 +405,7 @@ With the carrier gains (Kp, Ki) of the acquisition set before UW lock and of the
    tau   = tau + 4 * 2^16 + ((et * Kpt) >>> (8 + 2 s)) + iota      mod 2^32    timing set
    tau   = tau + 4 * 2^16                                           mod 2^32    timing not set
 
-s is 0 in acquisition and 1 in tracking. The switch to the tracking gains applies from the first step of the job after the one in which frame sync found the UW, the same job-boundary rule as the frequency correction. iota is not updated in acquisition, so it is 0 at the switch and the timing loop acquires as a first-order loop.
+The lines apply in order, so theta takes the new nu and tau the new iota. s is 0 in acquisition and 1 in tracking. The switch to the tracking gains applies from the first step of the job after the one in which frame sync found the UW, the same job-boundary rule as the frequency correction. iota is not updated in acquisition, so it is 0 at the switch and the timing loop acquires as a first-order loop.
 
 The integrator step is rounded. With a plain shift the step is half a unit low on average and its dead band lies on one side of zero, so the integrator settles only where the detector output averages about +33. The mean timing error of the two clock-offset bursts of ``model-decode`` moved by 0.012 MF samples with the rounding.
 
@@ -526,7 +526,7 @@ Each component becomes ``s = min(max(d >>> 10, -8), 7)``. The quantizer has no z
 UW search
 ~~~~~~~~~
 
-For every symbol beat with ``timed`` set and of index below the search limit, once 32 symbols have been seen, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). A beat gives a candidate when these tests hold:
+For every symbol beat with ``timed`` set and of index below the search limit, once the context has given 32 symbol beats, timed or not, ``c(r) = sum over i of u(i) * proj(rot(r, s(i)))`` over the last 32 soft pairs, i = 0 being the oldest. The best r is the lowest r with the largest c. The window magnitude is ``M = sum of m(a(n)) + m(b(n))`` over the 32 beats (a(n), b(n)) of the window, with (a(n), b(n)) the soft pair of symbol beat n as it arrives, before any rotation or alignment, and ``m(s)`` is s for s of 0 or more and ``-1 - s`` otherwise (0 to 7, the same for s and ``-1 - s``). A beat gives a candidate when these tests hold:
 
 - ``c(best) >= T``, where T is the UW threshold for BPSK and ``thr + (thr >> 1)`` for QPSK and OQPSK;
 - ``16 * c(best) >= 10 * M``.
@@ -619,7 +619,7 @@ Idle control
 
 The unit domains, the register banks, the RAM enables, the wake-up terms and the assertions below are built. ``cbd_idle_ctrl`` holds the gates of the ``sched``, ``front``, ``back``, ``sync``, ``record`` and ``alloc`` domains, and the scanner holds the gates of ``scan``, ``engine``, ``fft`` and ``bins``. Every bank has its own gate fed from ``clk_i`` (the units on a domain clock take it as ``free_clk_i``), and ``cbd_top`` drives ``test_en_i`` of every gate from ``gate_test_en``. The ring runs on ``clk_i``.
 
-We hold the idle power requirement with the band arriving at the nominal 76.8 ksps. ``make power`` simulates the netlist of ``make synth`` and reads the dumps in OpenSTA at the typical corner (1.20 V, 25 C). The empty band is samples 1,024 to 2,943 of ``test-top-capacity``, before its first burst starts, and the 32-burst load is 256 samples of the same test from 1,024 samples after all 32 contexts are busy. The empty band draws 1.72 mW against 15.75 mW for the load, which is 10.9% where the limit is 20%. The noise test, whose samples arrive near the scanner rate, about thirteen times the nominal rate, gives 4.26 mW (27.1%) over the same window. That is a stress figure and is not held to the limit.
+We hold the idle power requirement with the band arriving at the nominal 76.8 ksps. ``make power`` simulates the netlist of ``make synth`` and reads the dumps in OpenSTA at the typical corner (1.20 V, 25 C). The empty band is samples 1,024 to 2,943 of ``test-top-capacity``, before its first burst starts, and the 32-burst load is 256 samples of the same test from 1,024 samples after all 32 contexts are busy. The empty band draws 1.72 mW against 15.75 mW for the load, which is 10.9% where the limit is 20%. The noise test, whose samples arrive near the scanner rate of 64 cycles per sample, about thirteen times the nominal rate, gives 4.26 mW (27.1%) over the same window. That is a stress figure and is not held to the limit.
 
 ================  ==========  ==========  =========================================================
 Unit              Empty band  Load        Main part of the empty band
@@ -919,7 +919,7 @@ Clock gating adds no cycle, because every domain opens in the cycle its work arr
 
 Frame sync takes 2 cycles per symbol beat, and 6 for a beat that is searched or triggers a pilot check (take, correlate, rotate, rank, decide). The beat that takes the UW adds 1 cycle and waits about 76 cycles for the Es/N0 estimate. Loading and storing the 10 state words of a context adds 11 and 10 cycles per job. A job with loop steps only takes 631 cycles at 2,400 baud for its 8 steps, so frame sync keeps pace as long as it needs no more than about 78 cycles per step. In ``test-frame-sync`` (default build) jobs of four symbols took 34 cycles on average and 119 at most, and the longest were jobs that take the UW.
 
-The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at the guaranteed scanner rate.
+The frequency estimate adds 16 complex MACs per symbol for window symbols 16 to 31 only. Those jobs take up to 718 cycles at 4,800 baud (three per burst) and 677 at 2,400, and a job with loop steps only takes 679 and 631 (``test-back-4800``, ``test-back-2400``). The scanner takes about 4,200 cycles for the FFT and about 1,300 for the bin pass per frame, against 8,192 cycles per frame at 64 cycles per sample, the guaranteed scanner rate with up to 4 demodulating contexts. With 32 the rate is 416 cycles per sample (53,248 cycles per frame), which leaves room for 32 allocations in one frame, each of which holds the bin pass while its init token waits for one or two front jobs.
 
 Until the timing is set, the four sums and nu0 take the first two of the back's estimate words, which are free once the loops run, and the set flag takes a spare bit of the base words. A job before the set therefore loads and stores 12 words instead of 10 and takes 681 cycles at 4,800 baud and 633 at 2,400. A job that closes a timing window also runs the CORDIC twice before its job-end beat and takes 715 and 669 cycles. There is one such job in every four before the set at 4,800 baud and one in eight at 2,400, and the set comes within 24 steps of the preamble start, so a burst has at most about six of them at 4,800 baud, where they run over the 688-cycle stage figure as the frequency-estimate jobs do. At 2,400 baud they stay within the pipeline rate of 672. The figures are from ``test-back-4800`` and ``test-back-2400``.
 
