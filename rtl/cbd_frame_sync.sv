@@ -920,10 +920,26 @@ module cbd_frame_sync #(
   assert property (state_q == StRun && st_q.held && !oqpsk |-> !st_q.held_skewed)
   else $error("cbd_frame_sync: held candidate in alignment 1 outside OQPSK");
 
+  // The search ends on the first symbol beat at or above the limit with no candidate held, and a
+  // held candidate is taken on the next symbol beat. The first symbol beat of a context has index
+  // L0 of its rate and each later one the next index, so no beat before lock has an index above
+  // the larger of L0 and the limit plus one. A limit below L0 ends the search on the first beat.
+  logic [SymbolW-1:0] loop_start;  // L0, 120 at 4,800 baud and 90 at 2,400
+  logic [SymbolW-1:0] limit_next;  // the limit plus one
+  logic [SymbolW-1:0] search_last;  // last index of a beat before lock
+
+  assign loop_start  = (st_q.rate == cbd_pkg::Rate4800) ? SymbolW'(120) : SymbolW'(90);
+  assign limit_next  = SymbolW'(st_q.uw_limit) + 1'b1;
+  assign search_last = (limit_next > loop_start) ? limit_next : loop_start;
+
   search_ends_a :
   assert property (state_q == StSymbol && !st_q.locked && !st_q.finished |->
-                   beat_q.index <= SymbolW'(st_q.uw_limit) + 1'b1)
-  else $error("cbd_frame_sync: UW search of context %0d past the limit plus one", ctx_q);
+                   beat_q.index <= search_last)
+  else
+    $error(
+        "cbd_frame_sync: UW search of context %0d past the larger of L0 and the limit plus one",
+        ctx_q
+    );
 
   untimed_unsearched_a :
   assert property (state_q == StCorrelate && !st_q.locked |-> beat_q.timed)
