@@ -381,6 +381,7 @@ module tb_cbd_frame_sync;
   int held_index[int];  // symbol index of the last candidate held, by burst
   int replacements[int];  // held candidates replaced, by burst
   int watch_index[int];  // symbol index on which the slip watch ended the burst, by burst
+  int no_uw_index[int];  // symbol index on which the search ended the burst as NO_UW, by burst
 
   function automatic header_t model_header(int ctx);
     header_t h;
@@ -481,6 +482,7 @@ module tb_cbd_frame_sync;
     m = models[ctx];
     if (m.finished) return;
     if (!m.locked && !m.held && b.index >= m.cfg.uw_limit) begin
+      no_uw_index[burst] = int'(b.index);
       model_finish(ctx, StatusNoUw);
       return;
     end
@@ -649,6 +651,7 @@ module tb_cbd_frame_sync;
     int want_held;  // index of the last UW candidate held, -1 when only the model decides
     int want_replacements;  // -1 when only the model decides
     int want_watch;  // payload beat on which the slip watch ends the burst, -1 for none
+    int want_no_uw_index;  // beat index that ends the search as NO_UW, -1 when the model decides
   } burst_t;
 
   typedef struct {back_beat_t beats[$];} job_t;
@@ -853,7 +856,7 @@ module tb_cbd_frame_sync;
     // Symbols past the end, and past the UW limit for bursts without a UW
     count = xi.size() + b.extra;
     if (!b.send_uw) begin
-      count = b.uw_limit - first + b.extra;
+      count = ((b.uw_limit > first) ? b.uw_limit - first : 0) + b.extra;
     end
     while (xi.size() < count) begin
       xi.push_back(($urandom_range(1) ? -1 : 1) * amp);
@@ -908,7 +911,10 @@ module tb_cbd_frame_sync;
     if (b.want_watch >= 0) end_position = data_first + b.want_watch;
 
     // DDS word of the job in which the burst ends, one step per symbol job
-    if (!b.send_uw || b.want_status == StatusNoUw) end_position = b.uw_limit - first;
+    // A limit at or below the loop start ends the burst on its first symbol beat
+    if (!b.send_uw || b.want_status == StatusNoUw) begin
+      end_position = (b.uw_limit > first) ? b.uw_limit - first : 0;
+    end
     if (b.ending != EndNatural) begin
       bursts[id].want_freq = b.freq + ((b.cut_job > 0) ? 32'(b.cut_job - 1) : 32'd0);
     end else begin
@@ -1047,6 +1053,7 @@ module tb_cbd_frame_sync;
     b.skew_keeps_tau = 1'b0;
     b.slides = 0;
     b.want_watch = -1;
+    b.want_no_uw_index = -1;
     b.weak_amplitude = 0;
     b.noise = 300;
     b.amplitude = 0;
@@ -1623,6 +1630,27 @@ module tb_cbd_frame_sync;
       bursts.push_back(b);
     end
 
+    // UW limit below the loop start L0 (120 at 4,800 baud, 90 at 2,400), which no register check
+    // forbids: 0, L0 - 2 and L0 - 1 in BPSK, QPSK and OQPSK. The first symbol beat of the context
+    // has index L0, at or above the limit with no candidate held, so it ends the burst as NO_UW
+    // with no symbols, although a UW follows that would pass both tests.
+    for (int k = 0; k < 6; k++) begin
+      rate_e rate;
+      mode_e mode;
+      int loop_start;
+      rate = (k < 3) ? Rate4800 : Rate2400;
+      loop_start = (rate == Rate4800) ? 120 : 90;
+      mode = !Cfg.enable_qpsk ? ModeBpsk : (k % 3 == 1) ? ModeQpsk : (k % 3 == 2) ? ModeOqpsk :
+          ModeBpsk;
+      b = default_burst("", 28 + k % 3, mode, rate);
+      b.uw_limit = (k % 3 == 0) ? 0 : loop_start - 3 + k % 3;  // 0, L0 - 2 and L0 - 1
+      b.name = $sformatf("uw limit %0d below the loop start %0d", b.uw_limit, loop_start);
+      b = no_uw(b);
+      b.want_no_uw_index = loop_start;
+      b.start = 64'h1A0_0000 + 64'(k) * 64'h1_0000;
+      bursts.push_back(b);
+    end
+
     // SLIP WATCH
 
     // One past the bound either way ends the burst on that beat, with the data symbols before it
@@ -1940,6 +1968,16 @@ module tb_cbd_frame_sync;
               watch_index.exists(
                   id
               ) ? watch_index[id] : -1
+              ));
+      end
+      if (b.want_no_uw_index >= 0) begin
+        check(no_uw_index.exists(id) && no_uw_index[id] == b.want_no_uw_index, $sformatf(
+              "%s: model ended the search as NO_UW at symbol %0d, want %0d",
+              b.name,
+              no_uw_index.exists(
+                  id
+              ) ? no_uw_index[id] : -1,
+              b.want_no_uw_index
               ));
       end
       if (b.want_held >= 0) begin
