@@ -235,6 +235,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-write-tick``
      - at 64 cycles per sample, ``CTRL`` written with the scanner enable set in the tick cycle of frame 4 and cleared one cycle before the tick of frame 9, then, after ``CNT_CLEAR``, set one cycle before the tick of frame 14 and cleared in the tick cycle of frame 19
      - each access phase ending on the intended edge, counted from the edge that accepted the tick's sample, ``CNT_FRAMES`` at 4 (frames 5 to 8) and then at 6 (frames 14 to 19), so a write in the tick cycle of frame f is first seen by frame f + 1 and one a cycle earlier by frame f, and the counters equal to the model, which takes every write with its tick flag. In the coverage build it hits ``apb_write_at_tick_c``. 0.22 million cycles, 3.1 s wall with the compile
+   * - ``test-top-uw-limit-low``, ``test-top-no-qpsk-uw-limit-low``
+     - ten rounds, each after a reset: ``SCAN_CFG`` 0x0404_3050, one BPSK segment over -14,400 to +14,400 Hz with a payload of 64, committed, ``CTRL`` 3, and ``UW_LIMIT`` at 0, a drawn value from 1 to L0 - 3, L0 - 2, L0 - 1 and L0, where L0 (120 at 4,800 baud, 90 at 2,400) is the index of a context's first symbol beat, five rounds at each rate; a carrier of 150 LSB at a drawn frequency within 12 kHz of the band centre from sample 900 to 4,500, over noise of 40 LSB rms per component, at 64 cycles per sample
+     - the rule of ``architecture.rst`` (UW search) that a symbol at or above the limit, before lock and with no candidate held, ends the burst as NO_UW whether or not its timed flag is set: ``UW_LIMIT`` reads back, one detection and one model allocation at the segment's rate, no drop, exactly one record, NO_UW with 8 words, no symbols and a zero timestamp, within 150 Hz of the carrier, matched with the model, its last word before sample S0 + 288 sps (where the default limit would end the burst), ``CNT_REC_NOUW`` at one, and no assertion of the block. Before 3a09156 frame sync's ``search_ends_a`` failed at the first symbol beat of the six rounds with a limit of L0 - 2 or below (not at L0 - 1 or L0), and the simulator exited with an error in both builds; from 3a09156 both runs pass. 3.3 million cycles, 19 s to 26 s wall with the compile, each build
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)
@@ -242,7 +245,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - the capacity, noise, register-write and APB tests with ``gate_test_en`` forced high from the testbench and the bank hold checks compiled in (``CBD_GATES_OPEN``)
      - records word for word and counters as in the gated runs, no bank changes without its write
    * - ``test-top-no-qpsk-*``, ``test-top-no-esn0-*``
-     - the modes test at 4,800 baud and the moderate test (both rates) in the builds with ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``, against the model reset with the same options
+     - the modes test at 4,800 baud and the moderate test (both rates) in the builds with ``CBD_NO_QPSK`` and ``CBD_NO_ESN0``, and ``test-top-uw-limit-low`` (BPSK alone) in the build with ``CBD_NO_QPSK``, against the model reset with the same options
      - ``BUILD`` value, segments written with QPSK modes read back as BPSK and take BPSK bursts, Es/N0 field zero
    * - ``mutants``
      - planted faults from ``dv/mutants/table.tsv``, each run against its test on a copy, and the equivalence proofs of the rows that claim one (``mutant-proofs``)

@@ -18,6 +18,7 @@ TB_TESTS += half-symbol
 TB_TESTS += late-frames tone-full interrupts slip-record reset-tone-full tone-full-alloc
 TB_TESTS += reset-overrun overrun
 TB_TESTS += write-tick
+TB_TESTS += uw-limit-low
 
 TB_KNOWN_ISSUES :=
 
@@ -85,6 +86,10 @@ TB_BUILD_TARGETS += test-top-$(subst _,-,$(1))-$(2)
 endef
 
 $(foreach build,$(TB_REDUCED_BUILDS),$(foreach test,$(TB_BUILD_TESTS),$(eval $(call tb_build_rule,$(build),$(test)))))
+
+# Tests of BPSK alone, also run in the build without QPSK
+TB_NO_QPSK_TESTS := uw-limit-low
+$(foreach test,$(TB_NO_QPSK_TESTS),$(eval $(call tb_build_rule,no_qpsk,$(test))))
 
 TESTS += $(TB_BUILD_TARGETS)
 
