@@ -20,14 +20,21 @@ TB_TESTS += reset-overrun overrun
 TB_TESTS += write-tick
 TB_TESTS += uw-limit-low
 
-TB_KNOWN_ISSUES :=
+# Thirty-two bursts within two frames: on the seed of make test one carrier is seen in too few
+# frames to be confirmed and gets neither a record nor a drop, in the block and in the model alike.
+# It moves to TB_TESTS (and to COVERAGE_LONG_TESTS) once the confirmation rule is mended.
+TB_KNOWN_ISSUES := capacity-two-frames
 
-# A test is named by its target; its seed name is the target with underscores
+# A test is named by its target; its seed name is the target with underscores, unless
+# TB_SEED_<target> picks another
+TB_SEED_capacity-two-frames := top_capacity_two_frames_1
+tb_seed = $(or $(TB_SEED_$(1)),top_$(subst -,_,$(1)))
+
 define tb_test_rule
 .PHONY: test-top-$(1)
 test-top-$(1): tb-dut
 	@mkdir -p $$(TB_OUT)
-	$$(SIM_RUN) $$(TB_SIM_ARGS) +TEST=$(subst -,_,$(1)) +SEED_NAME=top_$(subst -,_,$(1)) \
+	$$(SIM_RUN) $$(TB_SIM_ARGS) +TEST=$(subst -,_,$(1)) +SEED_NAME=$$(call tb_seed,$(1)) \
 		2>&1 | tee $$(TB_OUT)/$(1).log
 endef
 
@@ -212,7 +219,7 @@ $(COVERAGE_BUILD)/V$(TB_TOP): $(wildcard dv/channel/*.[ch] dv/model/*.[ch]) $(sh
 # A run passes only with a zero exit and the testbench's closing PASSED line
 $(COVERAGE_OUT)/%.dat: $(COVERAGE_BUILD)/V$(TB_TOP)
 	rm -f $@ $(COVERAGE_OUT)/$*.part
-	$< +TEST=$(subst -,_,$*) +SEED_NAME=top_$(subst -,_,$*) +verilator+seed+$(SEED) \
+	$< +TEST=$(subst -,_,$*) +SEED_NAME=$(call tb_seed,$*) +verilator+seed+$(SEED) \
 		+verilator+error+limit+200 +verilator+coverage+file+$(COVERAGE_OUT)/$*.part \
 		> $(COVERAGE_OUT)/$*.log 2>&1 \
 		&& grep -q "tb_cbd_top: $(subst -,_,$*): PASSED" $(COVERAGE_OUT)/$*.log \

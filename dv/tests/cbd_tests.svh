@@ -99,6 +99,7 @@ endtask
 `include "cbd_test_slip_record.svh"
 `include "cbd_test_overrun.svh"
 `include "cbd_test_write_tick.svh"
+`include "cbd_test_capacity_two_frames.svh"
 `include "cbd_test_uw_limit_low.svh"
 
 task automatic run_test(string name);
@@ -145,6 +146,7 @@ task automatic run_test(string name);
     "overrun": fork test_overrun(seed_name); join
     "reset_overrun": fork test_reset_overrun(seed_name); join
     "write_tick": fork test_write_tick(seed_name); join
+    "capacity_two_frames": fork test_capacity_two_frames(seed_name); join
     "uw_limit_low": fork test_uw_limit_low(seed_name); join
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
