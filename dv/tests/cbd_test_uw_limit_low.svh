@@ -50,7 +50,7 @@ task automatic uw_limit_round(string seed_name, int rate, int unsigned limit);
   if (detections != 1 || drops != 0 || cbd_model_token_count() != 1)
     tb_error($sformatf("%0d baud, limit %0d: CNT_DETECT %0d, CNT_DROP %0d, %0d model allocations, expected one allocation",
                        rate, limit, detections, drops, cbd_model_token_count()));
-  else if (cbd_model_token(0, TokenRate) != (rate == 4800))
+  else if (cbd_model_token(0, TokenRate) != longint'(rate == 4800))
     tb_error($sformatf("%0d baud, limit %0d: allocated at the other rate", rate, limit));
   if (dut_records.size() != records_before + 1 || records_matched != matched_before + 1 || no_uw != 1)
     tb_error($sformatf("%0d baud, limit %0d: %0d records, %0d matched with the model, CNT_REC_NOUW %0d, expected one of each",
@@ -59,7 +59,7 @@ task automatic uw_limit_round(string seed_name, int rate, int unsigned limit);
   if (dut_records.size() > records_before) begin
     r = dut_records[records_before];
     if (r.status() != RecordNoUw || r.symbols() != 0 || r.words.size() != HeaderWords ||
-        r.timestamp_fine() != 0 || r.rate() != (rate == 4800))
+        r.timestamp_fine() != 0 || r.rate() != 32'(rate == 4800))
       tb_error($sformatf("%0d baud, limit %0d: expected NO_UW with 8 words, got %0d words: %s",
                          rate, limit, r.words.size(), r.describe()));
     // The record words do not show the beat that ended the burst, and its time is set by the
