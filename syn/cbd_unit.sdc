@@ -1,12 +1,20 @@
 # CLOCK
 
-create_clock -name clk -period 15.625 [get_ports clk_i]
+set clock_period 15.625
+
+# The bank and row gates run on free_clk_i, which cbd_top ties to the clock ahead of the gate
+# that drives the unit's clk_i. Both ports are given one clock, so paths between the two domains
+# are timed with the edges and uncertainty they have at the top. The ring, register file and
+# scanner have no free_clk_i.
+set clock_ports [get_ports clk_i]
+if {[llength [get_ports -quiet free_clk_i]] > 0} {
+  lappend clock_ports [get_ports free_clk_i]
+}
+create_clock -name clk -period $clock_period $clock_ports
 
 # Jitter of the payload's clock source, as in cbd_top.sdc
 set_clock_uncertainty -setup 0.15 [get_clocks clk]
 set_clock_uncertainty -hold 0.05 [get_clocks clk]
-
-set clock_period 15.625
 
 # PORT ENVIRONMENT
 
