@@ -251,6 +251,17 @@ def parse_estimate(log_path):
     raise ReportError(f"{log_path}: no FLOW-040 note")
 
 
+def parse_clocks(path):
+    lines = [line for line in read_lines(path) if line.strip()]
+    if len(lines) != 1 or not re.fullmatch(r"registers \d+ unclocked \d+ tied \d+", lines[0]):
+        raise ReportError(f"{path}: unparsed: {lines}")
+    words = lines[0].split()
+    registers, unclocked, tied = int(words[1]), int(words[3]), int(words[5])
+    if unclocked:
+        raise ReportError(f"{path}: {unclocked} of {registers} registers have no clock and are not timed")
+    return registers - tied, tied
+
+
 def read_lines(path):
     path = Path(path)
     if not path.is_file():
@@ -270,6 +281,7 @@ def summarize(args):
     estimate = parse_estimate(args.log)
     paths = parse_paths(out / "paths.rpt", args.top, flops)
     registers = parse_registers(out / "registers.tsv", args.top)
+    clocked, tied = parse_clocks(out / "clocks.rpt")
 
     worst = float(results["worst_slack"])
     if (worst < 0) != bool(endpoints):
@@ -301,6 +313,8 @@ def summarize(args):
     total_flops = sum(record["flops"] for record in units.values())
     if total_flops != int(results["registers"]):
         raise ReportError(f"flops by unit add up to {total_flops}, results give {results['registers']}")
+    if clocked < total_flops:
+        raise ReportError(f"{clocked} register clock pins in clocks.rpt, the cells give {total_flops} flops")
     if sum(registers.values()) != total_flops:
         raise ReportError(f"the register record holds {sum(registers.values())} flops, "
                           f"the cells give {total_flops}")
@@ -312,6 +326,7 @@ def summarize(args):
     lines.append(f"worst setup slack (netlist as written, ideal clock)  {worst:9.3f} ns")
     lines.append(f"total negative slack                                 {float(results['total_negative_slack']):9.3f} ns")
     lines.append(f"failing endpoints                                    {len(endpoints):9d}")
+    lines.append(f"clock pins of registers and macros with a clock      {clocked:9d} (none without, {tied} tied off)")
     lines.append(f"slack by the estimate of the layout                  {estimate['slack']:9.3f} ns"
                  f" (period {estimate['period']} ns)")
     lines.append("")

@@ -72,6 +72,9 @@ $(PNR_OUT)/%/synth/netlist.v: $(RTL_FILES) $(PNR_SDC) tools/unit_synth.tcl
 		stages=$(@D)/stages threads=$(PNR_SYNTH_THREADS) corner=$(SYNTH_CORNER) \
 		provable=$(if $(filter $*,$(PNR_PROVABLE_UNITS)),1,0) \
 		"defines=$(SYNTH_DEFINES)" > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	awk '$$1 == "registers" && $$3 == "unclocked" && $$5 == "tied" && NF == 6 { found = 1; if ($$4 != 0) bad = 1 } \
+		END { exit !(found && !bad) }' $(@D)/clocks.rpt \
+		|| { echo "$*: registers without a clock, or no count"; cat $(@D)/clocks.rpt; exit 1; }
 	mv $(@D)/$*.v $@
 
 # EQUIVALENCE OF THE ROUTED NETLIST
