@@ -1,8 +1,5 @@
-// Thirty-two overlapping 4,800-baud bursts of a few data symbols, 900 Hz apart, whose first
-// symbols lie within two frames: every detection gives exactly one record or one counted drop, and
-// every burst is detected. The payloads are short, so the check is on counts, contexts and the
-// model match, not on payload bits, because the records of neighbouring carriers overlap in
-// frequency.
+// Thirty-two short 4,800-baud bursts 900 Hz apart whose first symbols lie within two frames
+
 task automatic test_capacity_two_frames(string seed_name);
   localparam int Bursts = 32;
   localparam real FirstHz = -13842.4;

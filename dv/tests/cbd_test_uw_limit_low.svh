@@ -1,9 +1,4 @@
-// A UW search limit at or below the index of a context's first symbol beat (L0, 120 at 4,800 baud
-// and 90 at 2,400). UW_LIMIT takes any 12-bit value, and architecture.rst ("UW search") says that a
-// symbol with index at or above the limit, before lock and with no candidate held, ends the burst
-// as NO_UW with no symbols, whether or not its timed flag is set. Every round is a reset, one
-// segment over the band, the limit and a steady carrier that is confirmed and allocated: the
-// context's first symbol beat ends it, and the block sends one NO_UW record that matches the model.
+// UW search limits at or below the index of a context's first symbol beat
 
 localparam real UwLimitCarrierAmplitude = 150.0;
 localparam longint UwLimitCarrierStart = 900;
