@@ -292,7 +292,7 @@ We timed the tests of late frames, the tone table, the interrupts and the slip f
      - 27 s to 47 s
      - 24 s
 
-Most top-level tests send a sample every 64 cycles, the scanner rate. ``test-top-capacity``, ``test-top-capacity-close`` and ``test-top-nominal`` send the bursts at the nominal 833 cycles per sample, where the catch-up bound applies, and ``test-top-drop`` and the stall of ``test-top-stall-ring`` at 416, the spacing of 32 demodulating contexts. In ``test-top-capacity-close`` and ``test-top-nominal`` the first 3,000 samples, noise only while the scanner learns its floor, come at 64 cycles per sample, and the spacing changes at the start sample of the first burst. No context is allocated before then, and the scanner is sample-exact at 64 cycles, so the records, their catch-up and every check are those of a run at one spacing throughout. ``test-top-capacity`` keeps the nominal spacing from its first sample, because the power flow reads its noise before the first burst at that spacing. The capacity tests and ``test-top-drop`` also stop the input 1,500 samples after the end of the last burst instead of 3,000, as ``test-top-nominal`` does. Every context has finished by then, and one that had not would stay busy and fail the quiescence check. With both changes the four tests kept their record digests and worst catch-up, and took these cycles:
+Most top-level tests send a sample every 64 cycles, the scanner rate with up to 4 demodulating contexts. ``test-top-capacity``, ``test-top-capacity-close`` and ``test-top-nominal`` send the bursts at the nominal 833 cycles per sample, where the catch-up bound applies, and ``test-top-drop`` and the stall of ``test-top-stall-ring`` at 416, the spacing of 32 demodulating contexts. In ``test-top-capacity-close`` and ``test-top-nominal`` the first 3,000 samples, noise only while the scanner learns its floor, come at 64 cycles per sample, and the spacing changes at the start sample of the first burst. No context is allocated before then, and the scanner is sample-exact at 64 cycles, so the records, their catch-up and every check are those of a run at one spacing throughout. ``test-top-capacity`` keeps the nominal spacing from its first sample, because the power flow reads its noise before the first burst at that spacing. The capacity tests and ``test-top-drop`` also stop the input 1,500 samples after the end of the last burst instead of 3,000, as ``test-top-nominal`` does. Every context has finished by then, and one that had not would stay busy and fail the quiescence check. With both changes the four tests kept their record digests and worst catch-up, and took these cycles:
 
 .. list-table::
    :header-rows: 1
