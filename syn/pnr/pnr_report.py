@@ -9,6 +9,13 @@ from pathlib import Path
 CORNERS = ("slow", "fast")
 PLATFORM = "ihp-sg13g2"
 
+# A clock port that reaches more registers than this with no buffer has no tree. The tree builder
+# may leave a clock of ten registers or fewer unbuffered.
+TREE_MIN_SINKS = 10
+# Loads on one net of a clock tree. A built tree drives tens of sinks from each buffer, and a net
+# left to placement alone drives hundreds.
+TREE_MAX_LOADS = 100
+
 
 class ReportError(Exception):
     pass
@@ -34,7 +41,7 @@ def read_metrics(path, keys):
 
 
 def parse_corners(path):
-    result = {"corners": {}, "unrouted_names": []}
+    result = {"corners": {}, "unrouted_names": [], "clock_ports": {}, "unknown_checks": []}
     for number, line in enumerate(read_text(path).splitlines(), 1):
         words = line.split()
         if re.fullmatch(r"corner \S+ setup_ws \S+ hold_ws \S+", line):
@@ -48,14 +55,44 @@ def parse_corners(path):
             result["cells"] = int(words[1])
             result["macros"] = int(words[3])
             result["area"] = float(words[5])
+        elif re.fullmatch(r"check_setup unclocked_registers \d+ unconstrained_endpoints \d+ clean [01]",
+                          line):
+            result["unclocked"] = int(words[2])
+            result["unconstrained"] = int(words[4])
+            result["check_clean"] = words[6] == "1"
+        elif re.fullmatch(r"registers \d+ unclocked \d+", line):
+            result["registers"] = int(words[1])
+            result["registers_unclocked"] = int(words[3])
+        elif re.fullmatch(r"timing_check_unknown .+", line):
+            result["unknown_checks"].append(line.split(None, 1)[1])
+        elif re.fullmatch(r"clock_port \S+ clock \S+ unconnected", line):
+            if words[1] in result["clock_ports"]:
+                raise ReportError(f"{path}:{number}: clock port {words[1]} given twice")
+            result["clock_ports"][words[1]] = None
+        elif re.fullmatch(r"clock_port \S+ clock \S+ sinks \d+ buffers \d+ gates \d+ "
+                          r"others \d+ widest \d+ nets \d+ clock_nets \d+", line):
+            if words[1] in result["clock_ports"]:
+                raise ReportError(f"{path}:{number}: clock port {words[1]} given twice")
+            result["clock_ports"][words[1]] = {
+                "clocks": [] if words[3] == "none" else words[3].split(","),
+                "sinks": int(words[5]),
+                "buffers": int(words[7]),
+                "gates": int(words[9]),
+                "others": int(words[11]),
+                "widest": int(words[13]),
+                "nets": int(words[15]),
+                "clock_nets": int(words[17]),
+            }
         else:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
     for corner in CORNERS:
         if corner not in result["corners"]:
             raise ReportError(f"{path}: no corner {corner}")
-    for key in ("signal_nets", "cells"):
+    for key in ("signal_nets", "cells", "unclocked", "registers"):
         if key not in result:
             raise ReportError(f"{path}: no {key} line")
+    if not result["clock_ports"].get("clk_i"):
+        raise ReportError(f"{path}: no clock tree line for clk_i")
     if len(result["unrouted_names"]) != result["unrouted"]:
         raise ReportError(f"{path}: unrouted nets listed and counted differ")
     return result
@@ -157,6 +194,35 @@ def unit_faults(summary):
             faults.append(f"setup slack {setup:.3f} ns at {corner}")
         if hold < 0:
             faults.append(f"hold slack {hold:.3f} ns at {corner}")
+
+    # Paths that are never timed
+    if summary["unclocked"]:
+        faults.append(f"{summary['unclocked']} unclocked registers")
+    if summary["unconstrained"]:
+        faults.append(f"{summary['unconstrained']} unconstrained endpoints")
+    if summary["check_clean"] != (not summary["unclocked"] and not summary["unconstrained"]):
+        faults.append("the result of check_setup does not fit its counts")
+    if summary["registers_unclocked"] != summary["unclocked"]:
+        faults.append(f"{summary['registers_unclocked']} register clock pins without a clock "
+                      f"against {summary['unclocked']} unclocked registers of the timing check")
+    if not summary["registers"]:
+        faults.append("no registers found")
+    for message in summary["unknown_checks"]:
+        faults.append(f"timing check not known to the summary: {message}")
+
+    # Clock trees
+    for port, tree in summary["clock_ports"].items():
+        if tree is None:
+            continue
+        if not tree["clocks"]:
+            faults.append(f"no clock on {port}")
+        if tree["sinks"] > TREE_MIN_SINKS and not tree["buffers"]:
+            faults.append(f"no clock tree on {port} ({tree['sinks']} sinks, no buffer)")
+        if tree["widest"] > TREE_MAX_LOADS:
+            faults.append(f"a net of the clock tree on {port} has {tree['widest']} loads")
+        if tree["sinks"] > TREE_MIN_SINKS and tree["clock_nets"] != tree["nets"]:
+            faults.append(f"{tree['nets'] - tree['clock_nets']} of {tree['nets']} nets from {port} "
+                          f"to its sinks were not built by the clock tree step")
     return faults
 
 
@@ -170,8 +236,10 @@ def main():
     lines = [
         f"{'unit':<16} {'nets':>6} {'unrouted':>8} {'drc':>4} "
         f"{'setup slow':>10} {'hold slow':>9} {'setup fast':>10} {'hold fast':>9} "
-        f"{'cells':>6} {'cell um2':>9} {'macro um2':>10} {'core um2':>10} {'wall s':>6} {'equiv':>5}"
+        f"{'cells':>6} {'regs':>5} {'unclk':>5} {'uncon':>5} "
+        f"{'cell um2':>9} {'macro um2':>10} {'core um2':>10} {'wall s':>6} {'equiv':>5}"
     ]
+    trees = []
     failing_paths = []
     problems = []
     for unit in args.units:
@@ -192,12 +260,25 @@ def main():
         lines.append(
             f"{unit:<16} {summary['signal_nets']:>6} {summary['unrouted']:>8} {summary['drc']:>4} "
             f"{slow[0]:>10.3f} {slow[1]:>9.3f} {fast[0]:>10.3f} {fast[1]:>9.3f} "
-            f"{summary['stdcells']:>6} {summary['stdcell_area']:>9.0f} {summary['macro_area']:>10.0f} "
+            f"{summary['stdcells']:>6} {summary['registers']:>5} {summary['unclocked']:>5} "
+            f"{summary['unconstrained']:>5} "
+            f"{summary['stdcell_area']:>9.0f} {summary['macro_area']:>10.0f} "
             f"{summary['core_area']:>10.0f} {summary['wall_s']:>6} "
             f"{'none' if equivalence is None else 'pass' if equivalence == 0 else 'fail':>5}")
         problems.extend(f"{unit}: {fault}" for fault in unit_faults(summary))
+        for port, tree in summary["clock_ports"].items():
+            if tree is None:
+                trees.append(f"  {unit} {port}: unconnected")
+                continue
+            trees.append(f"  {unit} {port}: clock {','.join(tree['clocks']) or 'none'}, "
+                         f"{tree['sinks']} sinks, {tree['buffers']} buffers, {tree['gates']} gates, "
+                         f"{tree['others']} other loads, widest net {tree['widest']} loads, "
+                         f"{tree['clock_nets']} of {tree['nets']} nets built as clock nets")
         failing_paths.extend((unit, *path) for path in summary["failing"])
 
+    lines.append("")
+    lines.append("Clock trees:")
+    lines.extend(trees or ["  none read"])
     lines.append("")
     lines.append("Failing paths (worst 20 per path group, corner and check):")
     if not failing_paths:
