@@ -110,6 +110,14 @@ KNOWN_ISSUES += model-capacity-spread
 model-capacity-spread: $(CAPACITY_CLOSE)
 	$(CAPACITY_CLOSE) 200 6 top_capacity | tee $(CURVES_OUT)/model-capacity-spread.txt
 
+# Thirty-two bursts on a 900 Hz comb with first symbols within two frames at 15 dB, 201 seeds. The
+# BPSK carrier at 7,757.6 Hz lies three bins above an OQPSK carrier of twice its power and often
+# fails its lower shoulder test, so in most runs it is seen in fewer than C frames.
+.PHONY: model-capacity-two-frames
+KNOWN_ISSUES += model-capacity-two-frames
+model-capacity-two-frames: $(CAPACITY_CLOSE)
+	$(CAPACITY_CLOSE) 200 2 top_capacity_two_frames comb | tee $(CURVES_OUT)/model-capacity-two-frames.txt
+
 # Two bursts 300 Hz and 600 Hz apart starting in the same frame, against the outcomes stated in
 # the architecture note
 ADJACENT := $(CURVES_OUT)/cbd_adjacent
