@@ -180,7 +180,7 @@ C comes from the segments at the first sighting. A 4,800-baud carrier whose firs
 
 We count sightings rather than wait for a sighting C frames after the first, because in a crowded band the neighbours' preamble lines can hide a 4,800-baud carrier in the last frames before its preamble. With 32 bursts starting within three frames, one carrier of the seed of ``test-top-capacity-close`` was seen in 10 frames in a row and then never again, so a rule on ``f - first`` lost it. The limit of 24 frames on ``f - first`` bounds the backlog at allocation (see the cycle budget).
 
-``make model-capacity-close`` runs 32 bursts at 4,800 baud, 900 Hz or more apart, through the whole model and counts the runs in which every burst gets exactly one record, with no drop. The variables ``CAPACITY_SEEDS``, ``CAPACITY_SPREAD`` and ``CAPACITY_SEED`` set the number of further seeds, the frames over which the starts are spread and the seed name. ``make model-capacity-spread`` runs the same program with the starts over six frames on 201 seeds. The earlier rules were measured with the same program on the model before each change.
+``make model-capacity-close`` runs 32 bursts at 4,800 baud, 900 Hz or more apart, through the whole model and counts the runs in which every burst gets exactly one record, with no drop. The variables ``CAPACITY_SEEDS``, ``CAPACITY_SPREAD`` and ``CAPACITY_SEED`` set the number of further seeds, the frames over which the starts are spread and the seed name. ``make model-capacity-spread`` runs the same program with the starts over six frames on 201 seeds. ``make model-capacity-two-frames`` runs it on 201 seeds with carrier i at -13,842.4 + 900 i Hz, four segments of 7,650 Hz from -15,300 Hz (BPSK, QPSK, OQPSK and BPSK, with payloads of 4, 2, 3 and 1 to 4 symbols, the last drawn per run), the centre of every first symbol between samples 650 and 906, Eb/N0 of 15 dB, four learning frames and no guard. The earlier rules were measured with the same program on the model before each change.
 
 =================================================  =================  =================  ==================
 Starts spread over, seeds                          rule on f - first  n counted by peak  n counted by frame
@@ -190,7 +190,26 @@ Starts spread over, seeds                          rule on f - first  n counted 
 6 frames, ``top_capacity`` and 200 more            134 of 201         192 of 201         192 of 201
 =================================================  =================  =================  ==================
 
-With starts over six frames the capacity target is missed in 9 of 201 runs, and ``model-capacity-spread`` is a known issue. In a failing run that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers.
+With starts over six frames the capacity target is missed in 9 of 201 runs, and ``model-capacity-spread`` is a known issue. In a failing run that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers. Nine of the ten lost carriers lie near 7,677 Hz or -7,677 Hz, where a BPSK carrier is the neighbour of a QPSK or OQPSK carrier in the next segment. At equal Eb/N0 that neighbour has twice the carrier power. On a trial copy of the program with equal carrier powers, 197 of 201 runs passed.
+
+The comb of ``model-capacity-two-frames`` loses such a carrier far more often. 46 of 201 runs pass, and every failing run loses the BPSK carrier at 7,757.6 Hz and no other. That carrier lies 0.14 bin below the centre of bin 26 and three bins above an OQPSK carrier of twice its power, whose leakage fills bin 24. In frames 10 to 20 of 20 runs, where the moving sum holds the carriers alone, its lower shoulder ratio ``S[k] / lo(k-1, k-2)`` was 3.07 on average against the default beta of 3, and its lower shoulder test failed in 87 of 220 frames. In 135 of 200 runs the carrier was a peak in fewer than 10 frames up to frame 23, so no rule that keeps C = 10 can confirm it. On trial copies of the program the comb passed in 201 of 201 runs with carriers of equal power, with the comb moved 42 Hz onto the bin centres, or with beta of 2.5. The comb's loss is therefore one of the peak tests, and no change of the confirmation rule mends it.
+
+We also measured longer ageing of PENDING entries on trial models, keeping ``f - last > 2`` for the other states. The line column counts fillers of ``model-line-segment`` (10 sequences of 32) whose lower preamble line, followed by their UW and data spectrum, gave a second detection, and the last column counts its 20 cases that failed.
+
+=================================================================  ============  ============  ==============  ==============  ==========
+PENDING entry freed when                                           two frames    six frames    three frames    filler lines    line cases
+=================================================================  ============  ============  ==============  ==============  ==========
+``f - last > 2`` (the rule)                                        46 of 201     192 of 201    201 of 201      3               0
+``f - last > 3``                                                   59 of 201     193 of 201    201 of 201      5               0
+``f - last > 4``                                                   61 of 201     193 of 201    201 of 201      8               0
+``f - last > 5``                                                   65 of 201     193 of 201    201 of 201      11              0
+``f - last > 6``                                                   68 of 201     194 of 201    201 of 201      13              0
+``f - last > 7``                                                   69 of 201     194 of 201    201 of 201      17              0
+``f - last > 2``, and ``n < 5`` or ``f - first > 23``              75 of 201     193 of 201    201 of 201      24              1
+``f - last > 2``, and ``2 n < f - first`` or ``f - first > 23``    67 of 201     193 of 201    201 of 201      16              1
+=================================================================  ============  ============  ==============  ==============  ==========
+
+Every longer age gains a few of the 155 failing comb runs and lets more preamble lines through. With 100 filler sequences in place of 10, ``f - last > 3`` already confirmed 46 filler lines against 14 and failed 2 of 200 cases. From ``f - last > 4`` on, and with the last two rules, a neighbour's preamble line completed the entry of the lost comb carrier in one run and was confirmed 300 Hz above it. In the failing line cases a dropped 2,400-baud burst counted two drops, and with ``n < 5`` ``model-adjacent`` also gave two bursts 300 Hz apart a second detection on a preamble line. The ageing rule is therefore unchanged.
 
 Bursts in adjacent bins
 ~~~~~~~~~~~~~~~~~~~~~~~
