@@ -224,6 +224,12 @@ Faults found during design
      - The finishing pulse goes with the retire that ends the burst. The specification says so, frame sync checks it (``finishing_with_retire_a``), and ``cbd_top`` checks that no context is released with a token in flight (``release_none_in_flight_a``).
      - ``test-top-tone-full-alloc``, ``test-scheduler`` (a backlogged burst whose finishing pulse comes with its last retire)
      - yes
+   * - D19
+     - 32 bursts at 4,800 baud 900 Hz apart from -13,842.4 Hz in four segments (BPSK, QPSK, OQPSK, BPSK) at 15 dB, starting within two frames: the BPSK carrier at 7,757.6 Hz, three bins above an OQPSK carrier of twice its power, failed its lower shoulder test in many frames, was a peak in 6 frames and then 4 more in a new entry, and got neither a record nor a drop. The specification had said that starts within three frames are safe.
+     - medium
+     - Not fixed (known issue). Freeing pending tones up to five frames later, or keeping them to the end of the window once sighted a few times, saved few such carriers and let preamble lines be confirmed. The statement on starts within three frames is gone.
+     - ``model-capacity-two-frames``, ``test-top-capacity-two-frames`` (both known issues)
+     - yes
 
 Review of the loop changes
 --------------------------
@@ -339,7 +345,7 @@ Two detection rules were changed before their RTL: the scanner floor is learned 
      - ``model-line-segment``, ``test-allocator``
      - yes
    * - V2
-     - 32 bursts at 4,800 baud starting over six frames: in 9 of 201 model runs a carrier is seen in 9 frames and then hidden for good, so it gets neither a record nor a drop.
+     - 32 bursts at 4,800 baud starting over six frames: in 9 of 201 model runs a carrier is seen in 9 frames and then hidden for good, so it gets neither a record nor a drop. Nine of the ten lost carriers are BPSK carriers beside a QPSK or OQPSK carrier of twice their power, as in D19.
      - high
      - Not fixed (known issue).
      - ``model-capacity-spread`` (known issue)

@@ -2,7 +2,7 @@
 
 Centralia-BDM is a 32-context burst PSK demodulator for the regenerative UHF payload of a LEO data-collection satellite. It scans a 76.8 ksps complex band for carrier tones, assigns each new burst to a context, runs every busy context through one shared, time-multiplexed pipeline with per-context state in SRAM, and sends each burst out as a record of header words and 4-bit soft symbols. It demodulates BPSK, QPSK and OQPSK at 2,400 and 4,800 baud. The RTL is hand-written SystemVerilog for IHP SG13G2 with one 64 MHz clock.
 
-Version 1.0 is not released. Every feature of the requirements is built, and the model gives no record with status OK and a wrong payload at Eb/N0 of 6 dB and above in `curves-short`. What holds the release back is in the known issues: a carrier that stops where no pilot block follows, or a half-symbol jump of an OQPSK signal, still leaves an OK record with noise or wrong data after the event, the netlist as written misses 64 MHz, the scanner's routed netlist is not proved equal to its RTL, and the back and frame sync have not been laid out again since the timing acquisition changed them.
+Version 1.0 is not released. Every feature of the requirements is built, and the model gives no record with status OK and a wrong payload at Eb/N0 of 6 dB and above in `curves-short`. What holds the release back is in the known issues: a carrier that stops where no pilot block follows, or a half-symbol jump of an OQPSK signal, still leaves an OK record with noise or wrong data after the event, and the netlist as written misses 64 MHz.
 
 ```
  s_axis -> sample ring (8192 x 24) -> band scanner -> peaks -> allocator -> init tokens
@@ -51,7 +51,7 @@ The tools that run each step and their versions are listed in `tools/README.rst`
 
 ## Layout
 
-The default build synthesizes to about 221,000 cells, so it is laid out unit by unit from one flow configuration (`syn/pnr/config.mk`) and one set of unit constraints (`syn/cbd_unit.sdc`). Every unit is laid out at full size with its SRAM macros. The largest (back, about 61,000 cells after layout) takes about nine minutes, and a reduced configuration would not time the real paths. Fewer contexts shrink the allocator (39,200 to 26,800 cells at 16 contexts) but hardly change the front (47,800 to 42,300) or the back (53,900 to 53,700), whose per-context state is in SRAM. Unit ports get 30% of the period as their maximum input and output delay, and separate minimum delays. The reset synchronizer, the two top-level clock gates and the top level as a whole are not laid out.
+The default build synthesizes to about 221,000 cells, so it is laid out unit by unit from one flow configuration (`syn/pnr/config.mk`) and one set of unit constraints (`syn/cbd_unit.sdc`). Every unit is laid out at full size with its SRAM macros. The largest (back, about 64,000 cells after layout) took under a minute and a half on a lightly loaded machine, and a reduced configuration would not time the real paths. The unit constraints put one clock on `clk_i` and on `free_clk_i`, which `cbd_top` ties together, so the bank and row gates and every register behind them are timed and get a clock tree. The layout summary fails on an unclocked register, an unconstrained endpoint or a clock net that the clock tree step did not build. Fewer contexts shrink the allocator (39,200 to 26,800 cells at 16 contexts) but hardly change the front (47,800 to 42,300) or the back (53,900 to 53,700), whose per-context state is in SRAM. Unit ports get 30% of the period as their maximum input and output delay, and separate minimum delays. The reset synchronizer, the two top-level clock gates and the top level as a whole are not laid out.
 
 ## Measured results
 
@@ -73,9 +73,9 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
 | setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.07 ns by the synthesis tool's estimate of the layout, -2.76 ns in the netlist as written (159 endpoints, -93.8 ns in all) | `synth` |
 | cells, area and flops, whole block | none set | 221,955 cells, 7.88 mm2 (4.44 mm2 in 15 SRAM macros), 34,771 flops | `synth` |
-| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (about 257,000 cells, 3.69 mm2 of cells and 4.44 mm2 of macros in all). The scanner (21,002 cells) was laid out on its RTL before the quiet checks, which do not reach the netlist. The frame sync was laid out before the finishing-pulse fix and the timing acquisition, the back before the timing acquisition, and the other six on the RTL before the shared flop-RAM row and register-unit tables | `pnr` |
-| setup and hold slack of the 9 laid-out units, slow and fast corner | 0 | worst setup +1.13 ns (ring, slow corner), worst hold +0.029 ns (scanner, fast corner) | `pnr` |
-| routed netlist of each unit equal to its RTL | proved | 8 of 9 proved (ring, register file, record unit, scheduler, frame sync with the slip watch, allocator, front, back), scanner undecided on the RTL before its clock split and not run after it (miss) | `pnr`, `equivalence` |
+| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (261,455 cells, 3.76 mm2 of cells and 4.44 mm2 of macros in all), every unit on the RTL of this release | `pnr` |
+| setup and hold slack of the 9 laid-out units, slow and fast corner, every register clocked | 0, no unclocked register or unconstrained endpoint | worst setup +1.04 ns (ring, slow corner), worst hold +0.029 ns (scanner, fast corner), 0 unclocked registers and 0 unconstrained endpoints in each unit | `pnr` |
+| routed netlist of each unit equal to its RTL | proved | 9 of 9 proved (the back in 71 s, the others in 2 to 33 s) | `pnr`, `equivalence` |
 | synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
 | empty band (capacity test, samples 1,024 to 2,943) over the 32-burst load (256 samples with 32 contexts busy), nominal sample rate, typical corner, netlist activity | 20% | 10.9% (1.72 of 15.75 mW), and 27.1% (4.26 mW) near the scanner rate of 64 cycles per sample in the noise test, a stress case not held to the limit | `power` |
@@ -101,13 +101,13 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - In runs of `test-top-half-symbol` on other seed names, made by hand on the acquisition before the timing set, a detection about 2.2 kHz below an OQPSK 4,800-baud burst, one of its preamble lines, ended as an OK record of a carrier that was never sent. No make target repeats those runs, and they were not run again on the new acquisition.
 - The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`) check records against the model but neither their status nor their payload. Their 32 carriers overlap, so their locked records hold wrong payloads.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
-- With 32 bursts at 4,800 baud whose starts spread over six frames, 192 of 201 model runs give one record per burst (`model-capacity-spread`). In the other runs a carrier is seen in 9 frames, one short of C, and then hidden by its neighbours' preamble lines, so it gets neither a record nor a drop. All 32 are allocated when they start within three frames (`test-top-capacity-close`, `model-capacity-close`).
+- A BPSK carrier three bins above a QPSK or OQPSK carrier at the same Eb/N0, which has twice its carrier power, fails its lower shoulder test in many frames. It is then a peak in fewer than C frames and gets neither a record nor a drop. With 32 bursts at 4,800 baud 900 Hz apart in four segments of mixed modes, starting within two frames at 15 dB, the carrier at 7,757.6 Hz is lost in 155 of 201 model runs (`model-capacity-two-frames`) and in `test-top-capacity-two-frames`, both known issues. With the starts over six frames 192 of 201 runs give one record per burst (`model-capacity-spread`), and 9 of the 10 lost carriers are such BPSK carriers. Freeing pending tones later does not mend it and lets preamble lines through (see `doc/architecture.rst`). With carriers of equal power the same layouts pass in 201 and 197 of 201 runs on a trial copy of the program.
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
 - At Eb/N0 of 20 dB a 4,800-baud burst's lower preamble line, followed by its UW and data spectrum, gave 10 sightings and a second detection in 3 of 10 filler sequences of `model-line-segment`. With free contexts that is a stray record with status NO_UW.
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
 - The netlist as written misses 64 MHz at the slow corner on 159 endpoints (`synth`): the back's shared multipliers (-2.76 ns on 72 endpoints; best -1.98 ns in five earlier attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products (-1.61 ns on 42, two attempts), the allocator's start sample after the 48-way entry selection (-0.16 ns on 43, one attempt) and the Es/N0 engine's square in the frame sync (-0.49 ns on 2). These figures move by up to 2 ns between runs in units that did not change. The tool's estimate of the layout meets the clock, and every unit met it after layout at both corners (`pnr`, on earlier RTL for the back and frame sync).
-- The equivalence proof of the routed scanner is not decided (two attempts). In the synthesis tool's provable mode it ran out of its hour with 38 compare points open, all on the registered product of the shared multiplier, and a run of the default build had no verdict after 42 minutes, both on a heavily loaded machine (`equivalence-cbd_scanner`). The next `make pnr` gives it two hours, which has not been tried. The other eight routed units are proved equal to their RTL, with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker. The frame sync's proof had been undecided because its state store ran over 16 addresses where the state has 11 words and read write data past the state. The store now ends after the last word, as the cycle budget has it.
+- The routed units are proved equal to their RTL with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker. The scanner's layout drops 252 flops of its unit netlist that drive nothing (168 bits of `u_bins.saved_q` and 84 of `u_bins.window_q`), so these registers are in the RTL but not in the routed scanner.
 - Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
 - The frame sync and the scanner are synthesized for layout in the synthesis tool's provable mode. For the frame sync it costs about 16% in cells and 3.4 ns of setup slack at the slow corner, and a build without it has not been tried since the store fix. The scanner is smaller and faster in that mode. The mode does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672, and a job that closes a timing window before the set takes 715 at 4,800 baud (at most about six per burst). `test-top-capacity` still meets its catch-up target.
