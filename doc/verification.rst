@@ -100,6 +100,9 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``model-capacity-spread`` (known issue)
      - the same run with the starts spread over six frames, on the seed of ``test-top-capacity`` and 200 more
      - one record per burst, no drop, no stray record
+   * - ``model-capacity-two-frames`` (known issue)
+     - 32 bursts at 4,800 baud 900 Hz apart from -13,842.4 Hz in four segments of 7,650 Hz (BPSK, QPSK, OQPSK and BPSK with payloads of 4, 2, 3 and 1 to 4 symbols), the first symbols between samples 650 and 906, 15 dB, no guard, on 201 seeds
+     - one record per burst, no drop, no stray record
    * - ``model-adjacent``
      - two bursts starting together at both rates, 300 Hz apart at 8 phases, 600 Hz apart bin-centred at 12 phases and 75 Hz and 150 Hz off the bin centre at 4 phases each
      - the outcomes stated in ``interface.rst``
@@ -158,7 +161,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - back stage against a behavioural model and symbol for symbol against the C model (the timed flag included), frequency estimate against the truth, OQPSK half-symbol lock, timing stress, timing acquisition (a window of carrier only that leaves the timing unset, starts 0.45 and 0.5 symbols off either way, the carrier a quarter turn off from the preamble on in QPSK and OQPSK, a set from the second window that restores nu from the first close, windows partly preamble on either side of the thresholds, the steps of the job after the set)
      - every mode and rate, offsets and ramp, timing and rate offset, phase 0 to 360 degrees, OQPSK at 45 degrees, phase step
    * - ``test-frame-sync``
-     - UW at four rotations and two OQPSK alignments, NO_UW, LOST by each pilot rule (a block one beat off either way, a half-symbol signal jump that leaves tau in place, a turned block between the thresholds), payload 257, a void job before the check, OK, Es/N0, retire before finish, one finish, a carrier in place of the preamble that locks on the UW, a void job while a UW candidate is held, a candidate taken at the limit, OQPSK candidates replaced across a job boundary and a job token, an equal c on the next symbol, one replacement at the limit, a payload of 1 with its Es/N0, the slip watch (slides of 98,305 either way ending the burst on their beat, slides of exactly 98,304 that do not, a slide on a trigger beat and inside a pilot block, a passed check that takes a new reference and a slide after it, the beat that takes the UW with tau wrapping past 2^32, a payload of 1 whose only beat is far off in tau, and a half-symbol slip of the loops)
+     - UW at four rotations and two OQPSK alignments, NO_UW, LOST by each pilot rule (a block one beat off either way, a half-symbol signal jump that leaves tau in place, a turned block between the thresholds), payload 257, a void job before the check, OK, Es/N0, retire before finish, one finish, a carrier in place of the preamble that locks on the UW, a void job while a UW candidate is held, a candidate taken at the limit, OQPSK candidates replaced across a job boundary and a job token, an equal c on the next symbol, one replacement at the limit, a payload of 1 with its Es/N0, the slip watch (slides of 98,305 either way ending the burst on their beat, slides of exactly 98,304 that do not, a slide on a trigger beat and inside a pilot block, a passed check that takes a new reference and a slide after it, the beat that takes the UW with tau wrapping past 2^32, a payload of 1 whose only beat is far off in tau, and a half-symbol slip of the loops), and a ``UW_LIMIT`` below the loop start L0 (0, L0 - 2 and L0 - 1 at both rates in every mode of the build), which ends the burst as NO_UW with no symbols on the first symbol beat although a UW follows
      - every status
    * - ``test-record``
      - header and soft packing, tlast, back-pressure, completion order, two finishes
