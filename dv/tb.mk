@@ -20,9 +20,9 @@ TB_TESTS += reset-overrun overrun
 TB_TESTS += write-tick
 TB_TESTS += uw-limit-low
 
-# Thirty-two bursts within two frames: on the seed of make test one carrier is seen in too few
-# frames to be confirmed and gets neither a record nor a drop, in the block and in the model alike.
-# It moves to TB_TESTS (and to COVERAGE_LONG_TESTS) once the confirmation rule is mended.
+# Thirty-two bursts within two frames: on the seed of make test the BPSK carrier at 7,757.6 Hz fails
+# its lower shoulder test beside an OQPSK carrier of twice its power, is seen in too few frames to
+# be confirmed and gets neither a record nor a drop, in the block and in the model alike.
 TB_KNOWN_ISSUES := capacity-two-frames
 
 # A test is named by its target; its seed name is the target with underscores, unless
