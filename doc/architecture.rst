@@ -192,7 +192,7 @@ Starts spread over, seeds                          rule on f - first  n counted 
 
 With starts over six frames the capacity target is missed in 9 of 201 runs, and ``model-capacity-spread`` is a known issue. In a failing run that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers. Nine of the ten lost carriers lie near 7,677 Hz or -7,677 Hz, where a BPSK carrier is the neighbour of a QPSK or OQPSK carrier in the next segment. At equal Eb/N0 that neighbour has twice the carrier power. On a trial copy of the program with equal carrier powers, 197 of 201 runs passed.
 
-The comb of ``model-capacity-two-frames`` loses such a carrier far more often: 46 of 201 runs pass, and every failing run loses the BPSK carrier at 7,757.6 Hz and no other. That carrier lies 0.14 bin below the centre of bin 26 and three bins above an OQPSK carrier of twice its power, whose leakage fills bin 24. Its lower shoulder ratio ``S[k] / lo(k-1, k-2)`` stays near the default beta of 3, so it fails the shoulder test in many frames of its own carrier, before any preamble line, and in most runs it is a peak in fewer than 10 frames by frame 23. No confirmation rule that keeps C = 10 can then confirm it. With carriers of equal power, with the comb on the bin centres or with beta of 2.5 the comb passes in 201 of 201 runs.
+The comb of ``model-capacity-two-frames`` loses such a carrier far more often: 46 of 201 runs pass, and every failing run loses the BPSK carrier at 7,757.6 Hz and no other. That carrier lies 0.14 bin below the centre of bin 26 and three bins above an OQPSK carrier of twice its power, whose leakage fills bin 24. Its lower shoulder ratio ``S[k] / lo(k-1, k-2)`` stays near the default beta of 3, so it fails the shoulder test in many frames of its own carrier, before any preamble line, and in most runs it is a peak in fewer than 10 frames by frame 23. No confirmation rule that keeps C = 10 can then confirm it. With carriers of equal power, with the comb on the bin centres or with beta of 2.5 the comb passes in 201 of 201 runs. A beta of 2.5 also lets a burst's data spectrum or a preamble line give a second detection in ``model-capacity-close``, ``model-line-segment`` and ``model-adjacent`` on trial copies of those programs, and a beta of 2.75 saves the carrier in only 183 of 201 comb runs, so the reset value of beta stays at 3.
 
 Freeing a PENDING entry later does not mend this. With ``f - last > 3`` to ``f - last > 7`` the comb passes in 59 to 69 of 201 runs, while ``model-line-segment`` confirms more preamble lines, and from ``f - last > 4`` on a neighbour's line can complete the entry of the lost carrier and be confirmed 300 Hz above it. Keeping an entry to the end of its window once it has a few sightings does the same and lets a dropped 2,400-baud burst count two drops. The ageing rule is therefore unchanged.
 

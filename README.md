@@ -101,7 +101,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - In runs of `test-top-half-symbol` on other seed names, made by hand on the acquisition before the timing set, a detection about 2.2 kHz below an OQPSK 4,800-baud burst, one of its preamble lines, ended as an OK record of a carrier that was never sent. No make target repeats those runs, and they were not run again on the new acquisition.
 - The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`) check records against the model but neither their status nor their payload. Their 32 carriers overlap, so their locked records hold wrong payloads.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
-- A BPSK carrier three bins above a QPSK or OQPSK carrier at the same Eb/N0, which has twice its carrier power, fails its lower shoulder test in many frames. It is then a peak in fewer than C frames and gets neither a record nor a drop. With 32 bursts at 4,800 baud 900 Hz apart in four segments of mixed modes, starting within two frames at 15 dB, the carrier at 7,757.6 Hz is lost in 155 of 201 model runs (`model-capacity-two-frames`) and in `test-top-capacity-two-frames`, both known issues. With the starts over six frames 192 of 201 runs give one record per burst (`model-capacity-spread`), and 9 of the 10 lost carriers are such BPSK carriers. Freeing pending tones later does not mend it and lets preamble lines through (see `doc/architecture.rst`). With carriers of equal power the same layouts pass in 201 and 197 of 201 runs on a trial copy of the program.
+- A BPSK carrier three bins above a QPSK or OQPSK carrier at the same Eb/N0, which has twice its carrier power, fails its lower shoulder test in many frames. It is then a peak in fewer than C frames and gets neither a record nor a drop. With 32 bursts at 4,800 baud 900 Hz apart in four segments of mixed modes, starting within two frames at 15 dB, the carrier at 7,757.6 Hz is lost in 155 of 201 model runs (`model-capacity-two-frames`) and in `test-top-capacity-two-frames`, both known issues. With the starts over six frames 192 of 201 runs give one record per burst (`model-capacity-spread`), and 9 of the 10 lost carriers are such BPSK carriers. Freeing pending tones later does not mend it and lets preamble lines through (see `doc/architecture.rst`). With carriers of equal power the same layouts pass in 201 and 197 of 201 runs on a trial copy of the program. A smaller beta in `SCAN_CFG` is no workaround: on trial copies of the model programs a beta of 2.5 saved the carrier in all 201 comb runs but gave one burst two detections in `model-capacity-close` (2 of 201 runs), `model-capacity-spread`, `model-line-segment` and `model-adjacent`, and raised the scanner's noise peaks by about half (false sync stayed at 0 of 20,000 frames).
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
 - At Eb/N0 of 20 dB a 4,800-baud burst's lower preamble line, followed by its UW and data spectrum, gave 10 sightings and a second detection in 3 of 10 filler sequences of `model-line-segment`. With free contexts that is a stray record with status NO_UW.
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
