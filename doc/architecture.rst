@@ -190,11 +190,11 @@ Starts spread over, seeds                          rule on f - first  n counted 
 6 frames, ``top_capacity`` and 200 more            134 of 201         192 of 201         192 of 201
 =================================================  =================  =================  ==================
 
-With starts over six frames the capacity target is missed in 9 of 201 runs, and ``model-capacity-spread`` is a known issue. In a failing run that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers. Nine of the ten lost carriers lie near 7,677 Hz or -7,677 Hz, where a BPSK carrier is the neighbour of a QPSK or OQPSK carrier in the next segment. At equal Eb/N0 that neighbour has twice the carrier power. On a trial copy of the program with equal carrier powers, 197 of 201 runs passed.
+With starts over six frames the capacity target is missed in 9 of 201 runs, and ``model-capacity-spread`` is a known issue. In a failing run that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers. Nine of the ten lost carriers lie near 7,677 Hz or -7,677 Hz, where a BPSK carrier is the neighbour of a QPSK or OQPSK carrier in the next segment. At equal Eb/N0 that neighbour has twice the carrier power. With equal carrier powers almost every run passes.
 
-The comb of ``model-capacity-two-frames`` loses such a carrier far more often: 46 of 201 runs pass, and every failing run loses the BPSK carrier at 7,757.6 Hz and no other. That carrier lies 0.14 bin below the centre of bin 26 and three bins above an OQPSK carrier of twice its power, whose leakage fills bin 24. Its lower shoulder ratio ``S[k] / lo(k-1, k-2)`` stays near the default beta of 3, so it fails the shoulder test in many frames of its own carrier, before any preamble line, and in most runs it is a peak in fewer than 10 frames by frame 23. No confirmation rule that keeps C = 10 can then confirm it. With carriers of equal power, with the comb on the bin centres or with beta of 2.5 the comb passes in 201 of 201 runs. A beta of 2.5 also lets a burst's data spectrum or a preamble line give a second detection in ``model-capacity-close``, ``model-line-segment`` and ``model-adjacent`` on trial copies of those programs, and a beta of 2.75 saves the carrier in only 183 of 201 comb runs, so the reset value of beta stays at 3.
+The comb of ``model-capacity-two-frames`` loses such a carrier far more often: 46 of 201 runs pass, and every failing run loses the BPSK carrier at 7,757.6 Hz and no other. That carrier lies 0.14 bin below the centre of bin 26 and three bins above an OQPSK carrier of twice its power, whose leakage fills bin 24. Its lower shoulder ratio ``S[k] / lo(k-1, k-2)`` stays near the default beta of 3, so it fails the shoulder test in many frames of its own carrier, before any preamble line, and in most runs it is a peak in fewer than 10 frames by frame 23. No confirmation rule that keeps C = 10 can then confirm it. With carriers of equal power, with the comb on the bin centres or with beta of 2.5 the comb passes in every run. A smaller beta also lets a burst's data spectrum or a preamble line give a second detection in the other capacity runs, ``model-line-segment`` and ``model-adjacent``, so the reset value of beta stays at 3.
 
-Freeing a PENDING entry later does not mend this. With ``f - last > 3`` to ``f - last > 7`` the comb passes in 59 to 69 of 201 runs, while ``model-line-segment`` confirms more preamble lines, and from ``f - last > 4`` on a neighbour's line can complete the entry of the lost carrier and be confirmed 300 Hz above it. Keeping an entry to the end of its window once it has a few sightings does the same and lets a dropped 2,400-baud burst count two drops. The ageing rule is therefore unchanged.
+Freeing a PENDING entry later does not mend this. Up to ``f - last > 7`` it saves few of the failing comb runs, while ``model-line-segment`` confirms more preamble lines, and from ``f - last > 4`` on a neighbour's line can complete the entry of the lost carrier and be confirmed 300 Hz above it. Keeping an entry to the end of its window once it has a few sightings does the same and lets a dropped 2,400-baud burst count two drops. The ageing rule is therefore unchanged.
 
 Bursts in adjacent bins
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -323,7 +323,7 @@ Symbol numbers here count MF samples, so they lag the input by the filter delay 
 Frequency estimate
 ~~~~~~~~~~~~~~~~~~
 
-With ``v[k] = w[4 (s + k)]`` for the 32 symbols of the window, where s is the first symbol of the window, we form ``R = sum over m = 1..16 of sum over k = 16..31 of v[k] * conj(v[k - m])``, with 64-bit accumulators for the real and imaginary parts. Every lag has 16 terms, so the mean lag is 8.5 and the angle of R grows linearly with the offset. This is the estimator of Luise and Reggiannini with M = 16, which stays within a factor of 2 of the Cramér-Rao bound at the SNRs of interest, where a one-lag estimator is 3 to 5 times worse.
+With ``v[k] = w[4 (j + k)]`` for the 32 symbols of the window, where j is the first symbol of the window, we form ``R = sum over m = 1..16 of sum over k = 16..31 of v[k] * conj(v[k - m])``, with 64-bit accumulators for the real and imaginary parts. Every lag has 16 terms, so the mean lag is 8.5 and the angle of R grows linearly with the offset. This is the estimator of Luise and Reggiannini with M = 16, which stays within a factor of 2 of the Cramér-Rao bound at the SNRs of interest, where a one-lag estimator is 3 to 5 times worse.
 
 R is shifted right by the smallest s that brings both parts into the range of 23-bit signed numbers, and the CORDIC gives its angle a (20 bits, turns). The DDS correction is ``rnd(a * K, 8)`` with K = 7710 at 4,800 baud and 3855 at 2,400, where a is taken as a signed 20-bit number. The range is +-282 Hz at 4,800 baud and +-141 Hz at 2,400.
 
@@ -623,7 +623,7 @@ Idle control
 
 The unit domains, the register banks, the RAM enables, the wake-up terms and the assertions below are built. ``cbd_idle_ctrl`` holds the gates of the ``sched``, ``front``, ``back``, ``sync``, ``record`` and ``alloc`` domains, and the scanner holds the gates of ``scan``, ``engine``, ``fft`` and ``bins``. Every bank has its own gate fed from ``clk_i`` (the units on a domain clock take it as ``free_clk_i``), and ``cbd_top`` drives ``test_en_i`` of every gate from ``gate_test_en``. The ring runs on ``clk_i``.
 
-We hold the idle power requirement with the band arriving at the nominal 76.8 ksps. ``make power`` simulates the netlist of ``make synth`` and reads the dumps in OpenSTA at the typical corner (1.20 V, 25 C). The empty band is samples 1,024 to 2,943 of ``test-top-capacity``, before its first burst starts, and the 32-burst load is 256 samples of the same test from 1,024 samples after all 32 contexts are busy. The empty band draws 1.72 mW against 15.75 mW for the load, which is 10.9% where the limit is 20%. The noise test, whose samples arrive near the scanner rate of 64 cycles per sample, about thirteen times the nominal rate, gives 4.26 mW (27.1%) over the same window. That is a stress figure and is not held to the limit.
+We hold the idle power requirement with the band arriving at the nominal 76.8 ksps. ``make power`` simulates the netlist of ``make synth`` and reads the dumps in OpenSTA at the typical corner (1.20 V, 25 C). The empty band is samples 1,024 to 2,943 of ``test-top-capacity``, before its first burst starts, and the 32-burst load is 256 samples of the same test from 1,024 samples after all 32 contexts are busy. The empty band draws 1.72 mW against 15.75 mW for the load, which is 10.9% where the limit is 20%. The noise test, whose samples arrive at about 64 cycles per sample, thirteen times the nominal rate, gives 4.26 mW (27.1%) over the same window. That is a stress figure and is not held to the limit.
 
 ================  ==========  ==========  =========================================================
 Unit              Empty band  Load        Main part of the empty band

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show (R1 to R10). A second reading of the plan against the requirements found four more (R11 to R14). Every case was fixed in the specification before or during unit design. Building and checking the units then showed further faults in the specification itself (D1 to D19), which were fixed the same way. Later changes of the loops, frame sync, detection rules, clock gating and the UW search were reviewed in the same way before their RTL, each by one reviewer with only the requirements and the changed specification. Each row names the test or run that shows the case, and whether it is in the repository now.
+The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show (R1 to R10). A second reading of the plan against the requirements found four more (R11 to R14). Every case was fixed in the specification before or during unit design. Building and checking the units then showed further faults in the specification itself (D1 to D19), which were fixed the same way unless the table says otherwise. Later changes of the loops, frame sync, detection rules, clock gating and the UW search were reviewed in the same way before their RTL, each by one reviewer with only the requirements and the changed specification. Each row names the test or run that shows the case, and whether it is in the repository now.
 
 Review of the plan
 ------------------
@@ -225,9 +225,9 @@ Faults found during design
      - ``test-top-tone-full-alloc``, ``test-scheduler`` (a backlogged burst whose finishing pulse comes with its last retire)
      - yes
    * - D19
-     - 32 bursts at 4,800 baud 900 Hz apart from -13,842.4 Hz in four segments (BPSK, QPSK, OQPSK, BPSK) at 15 dB, starting within two frames: the BPSK carrier at 7,757.6 Hz, three bins above an OQPSK carrier of twice its power, failed its lower shoulder test in many frames, was a peak in 6 frames and then 4 more in a new entry, and got neither a record nor a drop. The specification had said that starts within three frames are safe.
-     - medium
-     - Not fixed (known issue). Freeing pending tones up to five frames later, or keeping them to the end of the window once sighted a few times, saved few such carriers and let preamble lines be confirmed. The statement on starts within three frames is gone.
+     - 32 bursts at 4,800 baud 900 Hz apart from -13,842.4 Hz in four segments (BPSK, QPSK, OQPSK, BPSK) at 15 dB, starting within two frames: the BPSK carrier at 7,757.6 Hz, three bins above an OQPSK carrier of twice its power, failed its lower shoulder test in many frames, was a peak in 6 frames and then 4 more in a new entry, and got neither a record nor a drop.
+     - high
+     - Not fixed (known issue). Freeing pending tones up to five frames later, or keeping them to the end of the window once sighted a few times, saved few such carriers and let preamble lines be confirmed. A smaller beta saved the carrier but gave other bursts second detections.
      - ``model-capacity-two-frames``, ``test-top-capacity-two-frames`` (both known issues)
      - yes
 

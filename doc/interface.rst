@@ -61,9 +61,9 @@ Function                                                                       C
 =============================================================================  =================
 ring write, no sample lost                                                     1
 band scanner and allocator, no late frame, up to 4 demodulating contexts       64
-band scanner and allocator, no late frame, 32 demodulating contexts            416
+band scanner and allocator, no late frame, up to 32 demodulating contexts      416
 demodulation of up to 4 demodulating contexts, no overrun                      64
-demodulation of 32 demodulating contexts, no overrun                           416
+demodulation of up to 32 demodulating contexts, no overrun                     416
 =============================================================================  =================
 
 A demodulating context is a busy context that has not finished its burst. A finished context that waits for its record to leave is not checked for overrun and needs no share of the pipeline. Above the scanner rate for the number of demodulating contexts a frame can be late. The scanner then drops its history, counts the event in ``CNT_SCAN_LATE``, sets ``IRQ_STATUS[3]`` and learns its floor again (see ``architecture.rst``). Above the demodulation rate a context can be aborted with status OVERRUN.
@@ -173,7 +173,7 @@ Address       Name                Access  Reset         Fields
 
 In the segment table n runs from 0 to 3. Segment reads return the shadow copy, and ``SEG_LOW`` and ``SEG_HIGH`` read back with bits 31:16 equal to bit 15, so a value read can be written back. ``SEG_CFG`` holds a payload length of 2,048 as 0x800.
 
-``STATUS[0]`` is high when no context is between its allocation and its release. The allocator then offers no init token, the scheduler holds no busy context and no token in flight, and the record unit holds no finish and sends no record. A context no longer counts from the cycle after its record's last word is accepted, while ``BUSY`` keeps its bit until the allocator applies the release at the next frame marker. The releases and allocations of one marker reach ``BUSY`` one at a time. ``STATUS[1]`` is high while a finish waits in the record queue or a record is being sent. A read returns both bits as they stand in the cycle of its access phase. ``STATUS[2]`` is set from the first tick that takes the scanner enable and clear from the start of the last learning frame.
+``STATUS[0]`` is high when no context is between its allocation and its release. The allocator then offers no init token, the scheduler holds no busy context and no token in flight, and the record unit holds no finish and sends no record. A context no longer counts from the cycle after its record's last word is accepted, while ``BUSY`` keeps its bit until the allocator applies the release at the next frame marker. The releases and allocations of one marker reach ``BUSY`` one at a time. ``STATUS[1]`` is high while a finish waits in the record queue or a record is being sent. ``STATUS[2]`` is set from the first tick that takes the scanner enable and clear from the start of the last learning frame. A late frame sets it again, and a tick that takes the enable clear clears it. A read returns the bits as they stand in the cycle of its access phase.
 
 Every counter is 32 bits wide and saturates at 0xFFFF_FFFF. The record counters, ``CNT_SLIP``, ``WORST_CATCHUP`` and the record and overrun interrupt bits count a record when its last word is accepted, so ``CNT_SLIP`` equals the number of records sent with the pilot slip field set. ``CNT_CLEAR`` clears all of them and ``WORST_CATCHUP`` together. A counter event in the same cycle as the clear is lost.
 

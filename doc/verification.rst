@@ -240,10 +240,10 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - each access phase ending on the intended edge, counted from the edge that accepted the tick's sample, ``CNT_FRAMES`` at 4 (frames 5 to 8) and then at 6 (frames 14 to 19), so a write in the tick cycle of frame f is first seen by frame f + 1 and one a cycle earlier by frame f, and the counters equal to the model, which takes every write with its tick flag. In the coverage build it hits ``apb_write_at_tick_c``. 0.22 million cycles, 3.1 s wall with the compile
    * - ``test-top-uw-limit-low``, ``test-top-no-qpsk-uw-limit-low``
      - ten rounds, each after a reset: ``SCAN_CFG`` 0x0404_3050, one BPSK segment over -14,400 to +14,400 Hz with a payload of 64, committed, ``CTRL`` 3, and ``UW_LIMIT`` at 0, a drawn value from 1 to L0 - 3, L0 - 2, L0 - 1 and L0, where L0 (120 at 4,800 baud, 90 at 2,400) is the index of a context's first symbol beat, five rounds at each rate; a carrier of 150 LSB at a drawn frequency within 12 kHz of the band centre from sample 900 to 4,500, over noise of 40 LSB rms per component, at 64 cycles per sample
-     - the rule of ``architecture.rst`` (UW search) that a symbol at or above the limit, before lock and with no candidate held, ends the burst as NO_UW whether or not its timed flag is set: ``UW_LIMIT`` reads back, one detection and one model allocation at the segment's rate, no drop, exactly one record, NO_UW with 8 words, no symbols and a zero timestamp, within 150 Hz of the carrier, matched with the model, its last word before sample S0 + 288 sps (where the default limit would end the burst), ``CNT_REC_NOUW`` at one, and no assertion of the block. Before 3a09156 frame sync's ``search_ends_a`` failed at the first symbol beat of the six rounds with a limit of L0 - 2 or below (not at L0 - 1 or L0), and the simulator exited with an error in both builds; from 3a09156 both runs pass. 3.3 million cycles, 19 s to 26 s wall with the compile, each build. As a test of ``make test`` it joins the coverage runs, where it passed in 147 s wall
+     - the rule of ``architecture.rst`` (UW search) that a symbol at or above the limit, before lock and with no candidate held, ends the burst as NO_UW whether or not its timed flag is set: ``UW_LIMIT`` reads back, one detection and one model allocation at the segment's rate, no drop, exactly one record, NO_UW with 8 words, no symbols and a zero timestamp, within 150 Hz of the carrier, matched with the model, its last word before sample S0 + 288 sps (where the default limit would end the burst), ``CNT_REC_NOUW`` at one, and no assertion of the block. 3.3 million cycles, 19 s to 26 s wall with the compile, each build. As a test of ``make test`` it joins the coverage runs, where it passed in 147 s wall
    * - ``test-top-capacity-two-frames`` (known issue)
      - noise of 40 LSB rms per component, ``SCAN_CFG`` with a learning period of 4 frames, ``GUARD`` 0, ``IRQ_MASK`` 0xF, four segments at 4,800 baud (-15,300 to -7,650 Hz BPSK with a payload of 4, -7,650 to 0 Hz QPSK with 2, 0 to 7,650 Hz OQPSK with 3, 7,650 to 15,300 Hz BPSK with 1 to 4, drawn), 32 bursts at Eb/N0 of 15 dB, carrier i at -13,842.4 + 900 i Hz in its segment's mode, the centre of its first symbol drawn from sample 650 to 906; 64 cycles per sample until ``BUSY`` shows more than four contexts, then 416, and the stream runs on until ``STATUS`` shows the pipeline idle and then for two frames, so every release reaches ``BUSY``
-     - 32 detections, no drop, one record per carrier by the nearest frequency and none OVERRUN, every record matched with the model, no context with two records and no context allocated twice by the model, detections equal records plus drops at the end. The payloads are short and the records overlap in frequency, so payload bits are not checked. The seed name is ``top_capacity_two_frames_1`` (``TB_SEED_capacity-two-frames`` in ``dv/tb.mk``), picked from three: on it the carrier at 7,757.6 Hz (BPSK, first symbol at sample 839.1) is never confirmed, and the block and the model both count 31 detections and 31 records with no drop, which the confirmation rule of ``architecture.rst`` (Allocator) gives. It is a known issue until that rule is mended, and then it joins ``make test`` and ``COVERAGE_LONG_TESTS``. The seed names ``top_capacity_two_frames`` and ``top_capacity_two_frames_2`` gave 32 detections and 32 records. 1.75 million cycles, 17 s to 24 s wall with the compile
+     - 32 detections, no drop, one record per carrier by the nearest frequency and none OVERRUN, every record matched with the model, no context with two records and no context allocated twice by the model, detections equal records plus drops at the end. The payloads are short and the records overlap in frequency, so payload bits are not checked. The seed name is ``top_capacity_two_frames_1`` (``TB_SEED_capacity-two-frames`` in ``dv/tb.mk``). On it the BPSK carrier at 7,757.6 Hz (first symbol at sample 839.1) fails its lower shoulder test beside an OQPSK carrier of twice its power and is never confirmed, so the block and the model both count 31 detections and 31 records with no drop (``architecture.rst``, Allocator). 1.75 million cycles, 17 s to 24 s wall with the compile
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)

@@ -19,7 +19,7 @@ Version 1.0 is not released. Every feature of the requirements is built, and the
 ## Features
 
 - AXI4-Stream sample input (12-bit I and Q) with a 64-bit sample count, and an 8,192-sample ring in one SRAM macro.
-- 256-point FFT band scanner on one radix-2 butterfly with 300 Hz bins, 50% overlap, a four-frame moving sum, a per-bin noise floor with a bounded freeze, peak tests that hold 32 carriers 900 Hz apart, and three-point interpolation.
+- 256-point FFT band scanner on one radix-2 butterfly with 300 Hz bins, 50% overlap, a four-frame moving sum, a per-bin noise floor with a bounded freeze, peak tests that hold 32 carriers of equal power 900 Hz apart, and three-point interpolation.
 - Allocator with a 48-entry tone table, confirmation of new tones over several frames, one drop per dropped burst, a four-entry band segment table with shadow and commit, and per-burst settings copied at allocation.
 - Shared pipeline of 64-sample jobs: DDS mixer, decimate-by-4, RRC matched filter, data-aided frequency and phase estimates, cubic Farrow interpolator, a timing and carrier phase set once from alternating-sign sums over the preamble, zero-crossing timing loop (first order until UW lock, second order after) and decision-directed carrier loop.
 - Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK) on the beats after the timing set, a magnitude test and a one-beat hold of the best candidate, Es/N0, mid-rise 4-bit soft values, pilot checks that end a burst as LOST on a slip or a loss, and a slip watch that ends a locked burst as LOST when its timing slides more than 3/8 symbol.
@@ -73,12 +73,12 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
 | setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.07 ns by the synthesis tool's estimate of the layout, -2.76 ns in the netlist as written (159 endpoints, -93.8 ns in all) | `synth` |
 | cells, area and flops, whole block | none set | 221,955 cells, 7.88 mm2 (4.44 mm2 in 15 SRAM macros), 34,771 flops | `synth` |
-| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (261,455 cells, 3.76 mm2 of cells and 4.44 mm2 of macros in all), every unit on the RTL of this release | `pnr` |
+| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (261,455 cells, 3.76 mm2 of cells and 4.44 mm2 of macros in all), every unit on the current RTL | `pnr` |
 | setup and hold slack of the 9 laid-out units, slow and fast corner, every register clocked | 0, no unclocked register or unconstrained endpoint | worst setup +1.04 ns (ring, slow corner), worst hold +0.029 ns (scanner, fast corner), 0 unclocked registers and 0 unconstrained endpoints in each unit | `pnr` |
 | routed netlist of each unit equal to its RTL | proved | 9 of 9 proved (the back in 71 s, the others in 2 to 33 s) | `pnr`, `equivalence` |
 | synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
-| empty band (capacity test, samples 1,024 to 2,943) over the 32-burst load (256 samples with 32 contexts busy), nominal sample rate, typical corner, netlist activity | 20% | 10.9% (1.72 of 15.75 mW), and 27.1% (4.26 mW) near the scanner rate of 64 cycles per sample in the noise test, a stress case not held to the limit | `power` |
+| empty band (capacity test, samples 1,024 to 2,943) over the 32-burst load (256 samples with 32 contexts busy), nominal sample rate, typical corner, netlist activity | 20% | 10.9% (1.72 of 15.75 mW), and 27.1% (4.26 mW) at about 64 cycles per sample in the noise test, a stress case not held to the limit | `power` |
 | pipeline domains enabled with no context busy, noise test | 0 | 0 cycles (scanner frame control and engine open about 55% of the cycles at the test's sample rate) | `test-top-noise` |
 | RTL lines and branches over the top-level tests | 90% each, every cover point hit | 98.8% of lines and 97.0% of branches over the 36 top-level tests of the default build, 89 points excluded with reasons and 91 that Verilator does not count left out, 40 of 40 cover points hit | `coverage` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
@@ -101,17 +101,17 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - In runs of `test-top-half-symbol` on other seed names, made by hand on the acquisition before the timing set, a detection about 2.2 kHz below an OQPSK 4,800-baud burst, one of its preamble lines, ended as an OK record of a carrier that was never sent. No make target repeats those runs, and they were not run again on the new acquisition.
 - The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`) check records against the model but neither their status nor their payload. Their 32 carriers overlap, so their locked records hold wrong payloads.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
-- A BPSK carrier three bins above a QPSK or OQPSK carrier at the same Eb/N0, which has twice its carrier power, fails its lower shoulder test in many frames. It is then a peak in fewer than C frames and gets neither a record nor a drop. With 32 bursts at 4,800 baud 900 Hz apart in four segments of mixed modes, starting within two frames at 15 dB, the carrier at 7,757.6 Hz is lost in 155 of 201 model runs (`model-capacity-two-frames`) and in `test-top-capacity-two-frames`, both known issues. With the starts over six frames 192 of 201 runs give one record per burst (`model-capacity-spread`), and 9 of the 10 lost carriers are such BPSK carriers. Freeing pending tones later does not mend it and lets preamble lines through (see `doc/architecture.rst`). With carriers of equal power the same layouts pass in 201 and 197 of 201 runs on a trial copy of the program. A smaller beta in `SCAN_CFG` is no workaround: on trial copies of the model programs a beta of 2.5 saved the carrier in all 201 comb runs but gave one burst two detections in `model-capacity-close` (2 of 201 runs), `model-capacity-spread`, `model-line-segment` and `model-adjacent`, and raised the scanner's noise peaks by about half (false sync stayed at 0 of 20,000 frames).
+- A BPSK carrier three bins above a QPSK or OQPSK carrier at the same Eb/N0, which has twice its carrier power, fails its lower shoulder test in many frames. It is then a peak in fewer than C frames and gets neither a record nor a drop. With 32 bursts at 4,800 baud 900 Hz apart in four segments of mixed modes, starting within two frames at 15 dB, the carrier at 7,757.6 Hz is lost in 155 of 201 model runs (`model-capacity-two-frames`) and in `test-top-capacity-two-frames`, both known issues. With the starts over six frames 192 of 201 runs give one record per burst (`model-capacity-spread`), and 9 of the 10 lost carriers are such BPSK carriers. Freeing pending tones later does not mend it and lets preamble lines through, and a smaller beta in `SCAN_CFG` saves the carrier but gives other bursts second detections (`doc/architecture.rst`, Allocator).
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
 - At Eb/N0 of 20 dB a 4,800-baud burst's lower preamble line, followed by its UW and data spectrum, gave 10 sightings and a second detection in 3 of 10 filler sequences of `model-line-segment`. With free contexts that is a stray record with status NO_UW.
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
-- The netlist as written misses 64 MHz at the slow corner on 159 endpoints (`synth`): the back's shared multipliers (-2.76 ns on 72 endpoints; best -1.98 ns in five earlier attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products (-1.61 ns on 42, two attempts), the allocator's start sample after the 48-way entry selection (-0.16 ns on 43, one attempt) and the Es/N0 engine's square in the frame sync (-0.49 ns on 2). These figures move by up to 2 ns between runs in units that did not change. The tool's estimate of the layout meets the clock, and every unit met it after layout at both corners (`pnr`, on earlier RTL for the back and frame sync).
+- The netlist as written misses 64 MHz at the slow corner on 159 endpoints (`synth`): the back's shared multipliers (-2.76 ns on 72 endpoints; best -1.98 ns in five earlier attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products (-1.61 ns on 42, two attempts), the allocator's start sample after the 48-way entry selection (-0.16 ns on 43, one attempt) and the Es/N0 engine's square in the frame sync (-0.49 ns on 2). These figures move by up to 2 ns between runs in units that did not change. The tool's estimate of the layout meets the clock, and every unit met it after layout at both corners (`pnr`).
 - The routed units are proved equal to their RTL with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker. The scanner's layout drops 252 flops of its unit netlist that drive nothing (168 bits of `u_bins.saved_q` and 84 of `u_bins.window_q`), so these registers are in the RTL but not in the routed scanner.
 - Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
 - The frame sync and the scanner are synthesized for layout in the synthesis tool's provable mode. For the frame sync it costs about 16% in cells and 3.4 ns of setup slack at the slow corner, and a build without it has not been tried since the store fix. The scanner is smaller and faster in that mode. The mode does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672, and a job that closes a timing window before the set takes 715 at 4,800 baud (at most about six per burst). `test-top-capacity` still meets its catch-up target.
-- Near the scanner rate of 64 cycles per sample, about thirteen times the nominal sample rate, the empty band draws 27.1% of the 32-burst load (4.26 mW, `power`), with the scanner at 2.8 mW of it. The requirement is held at the nominal rate, where it is met, so this is reported as a stress figure. The gating that could still lower it (the scanner's FFT registers by phase, the replay store `saved_q` and the ring's flops on the free clock) is not built.
+- At about 64 cycles per sample, thirteen times the nominal sample rate, the empty band draws 27.1% of the 32-burst load (4.26 mW, `power`), with the scanner at 2.8 mW of it. The requirement is held at the nominal rate, where it is met, so this is reported as a stress figure. The gating that could still lower it (the scanner's FFT registers by phase, the replay store `saved_q` and the ring's flops on the free clock) is not built.
 - `make power` was run on the netlist of the RTL before the timing acquisition and the finishing-pulse fix. The back gained about 1,760 cells and 104 flops with the acquisition, which has not been measured in power.
 - Power is read from a zero-delay simulation of the netlist before layout, so glitches are missing, there are no parasitics, and the clock pins are given a 0.2 ns transition in place of a clock tree. The power runs dump with a functional model of the clock-gate cell, which `power-gate-model` matched pin for pin with the PDK's model over 21,530 cycles in which the scanner engine works, but in that window only 11 of the 702 gates pass a clock edge, so the pipeline gates are compared only while closed. The noise test's check of the closed domains is not run on the netlist.
 - The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one.
@@ -119,7 +119,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - The model does not skip late frames, so `test-top-late-frames` checks the late-frame count against a bound and the new learning period through `STATUS`, and then stops and starts the scanner on both sides before its burst. That burst is therefore detected on a floor learnt after the restart, not on the floor the block learnt by itself after the late frames, which no test compares with the model.
 - The allocator takes a frame's settings when it handles that frame's marker. That is the snapshot of the frame's tick only at or below the guaranteed scanner rate.
 - The record unit's proof is bounded to 24 cycles, not inductive. `test-scheduler` never reaches the one-cycle early-abort window, so that assertion is covered by the proof only. The allocator's cover run holds its settings fixed and places peaks on three tones.
-- In the builds without QPSK or Es/N0 the top-level tests are the modes test at 4,800 baud and the moderate test only (`test-top-no-qpsk-*`, `test-top-no-esn0-*`).
+- In the builds without QPSK or Es/N0 the top-level tests are the modes test at 4,800 baud and the moderate test only, with the UW limit test also in the build without QPSK (`test-top-no-qpsk-*`, `test-top-no-esn0-*`).
 - A pilot check waits for the next symbol beat, so a burst whose pilot block ends in the last job before the input stops stays busy until more samples arrive.
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
