@@ -58,7 +58,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | clock | 64 MHz | 64 MHz (15.625 ns) in every timing figure below | `synth`, `pnr` |
-| top-level records against the model | every word | 47 top-level runs of `make test` pass with every record matched: 37 tests of the default build, 2 of them again with every clock gate forced open and 4 with the bank gates forced open, and 4 in the reduced builds. On the SRAM macro and gate cell models the modes tests and the capacity test passed, on the RTL before the scanner's engine clock was split | `test-top-*`, `test-macros` |
+| top-level records against the model | every word | 49 top-level runs of `make test` pass with every record matched: 38 tests of the default build, 2 of them again with every clock gate forced open and 4 with the bank gates forced open, and 5 in the reduced builds. On the SRAM macro and gate cell models the modes tests and the capacity test passed, on the RTL before the scanner's engine clock was split | `test-top-*`, `test-macros` |
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 434 samples (5.7 ms) | `test-top-capacity` |
 | BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.14 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.40 dB / 0.47 dB | `curves` |
@@ -80,7 +80,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
 | empty band (capacity test, samples 1,024 to 2,943) over the 32-burst load (256 samples with 32 contexts busy), nominal sample rate, typical corner, netlist activity | 20% | 10.9% (1.72 of 15.75 mW), and 27.1% (4.26 mW) at about 64 cycles per sample in the noise test, a stress case not held to the limit | `power` |
 | pipeline domains enabled with no context busy, noise test | 0 | 0 cycles (scanner frame control and engine open about 55% of the cycles at the test's sample rate) | `test-top-noise` |
-| RTL lines and branches over the top-level tests | 90% each, every cover point hit | 98.8% of lines and 97.0% of branches over the 36 top-level tests of the default build, 89 points excluded with reasons and 91 that Verilator does not count left out, 40 of 40 cover points hit | `coverage` |
+| RTL lines and branches over the top-level tests | 90% each, every cover point hit | 98.8% of lines and 97.0% of branches over the 37 top-level tests of the default build, 89 points excluded with reasons and 91 that Verilator does not count left out, 40 of 40 cover points hit | `coverage` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
 | record unit proof, 4 contexts | proved | order, whole records, release and no loss, bounded to 24 cycles | `formal-record` |
 | allocator ownership proof, 4 contexts | proved | k-induction passes at depth 6 | `formal-allocator` |
@@ -123,7 +123,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - A pilot check waits for the next symbol beat, so a burst whose pilot block ends in the last job before the input stops stays busy until more samples arrive.
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
-- The branches of `cbd_regs` (85.7%) and `cbd_ram_row` (50%) are below 90% each, because the hold arms of gated register banks run only when a gate passes an edge without a write, as in the runs with the gates forced open, which are not in the coverage set. Verilator gives no counter to 91 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. `.ci/run` took 1,128 s on a clean clone on 8 cores; CI on two cores has not been timed, and from the CPU time of the parts (about 115 CPU minutes before the ten new top-level tests, see `doc/verification.rst`, "CI run time") it is expected above the aim of 60 minutes and below the limit of 120.
+- The branches of `cbd_regs` (85.7%) and `cbd_ram_row` (50%) are below 90% each, because the hold arms of gated register banks run only when a gate passes an edge without a write, as in the runs with the gates forced open, which are not in the coverage set. Verilator gives no counter to 91 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. `.ci/run` took 4,321 s (72 minutes) on a clean clone with an empty HOME, held to two cores of the 8-core machine, which is above the aim of 60 minutes and below the limit of 120. The coverage runs took the first 46 minutes of it.
 - A coverage run counts as passed with fewer than 200 assertion errors, because the coverage build lets the testbench reach its PASSED line after an assertion fails. In that build the valid and ready hold checks fire a few times around the resets of `test-top-reset-traffic` (4) and `test-top-reset-overrun` (10), where the simulator reports none. Verilator tests `disable iff` only at the edges of the assertion's own clock, and a gated domain has no edge while it is in reset, so an attempt begun at the domain's last edge before the reset is judged at its first edge after it. IEEE 1800 (16.12) disables such an attempt, because the reset was asserted during it. A module of a latch clock gate, one flop with an asynchronous reset and `v |=> v` shows this in Verilator 5.052 and not in the simulator. The same tests in `make test` fail on any assertion.
 - The top-level tests on the PDK's SRAM macro and clock-gate cell models (`test-top-macros-modes-4800`, `-modes-2400` and `-capacity`) run as `make test-macros`, outside `make test` and CI. They read a copy of the PDK cell models without specify blocks, because the cell's zero-delay module paths made them slow even with the simulator's option that drops specify blocks. All three passed, with the same record digests as the RTL runs, in 12, 20 and 105 minutes on a loaded machine, but on the RTL before the scanner's engine clock was split. The gate-level runs (`gatesim`) still read the PDK models as shipped.
 
