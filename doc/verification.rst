@@ -438,7 +438,7 @@ The whole of ``make coverage`` (build, 26 runs and the summary) took 19.5 minute
 
 Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
 
-Over the 37 top-level tests of the default build, the run of ``.ci/run`` on a clean clone of commit 2304422 gave 98.8% of lines (1,203 of 1,217) and 97.0% of branches (984 of 1,014), and hit all 40 cover points, with ``dv/coverage_unhit.tsv`` empty. ``cbd_regs`` (85.7% of branches) and ``cbd_ram_row`` (50%) are below 90%. An earlier run over 26 tests gave the figures below.
+Over the 37 top-level tests of the default build, the run of ``.ci/run`` on a clean clone of commit 62bd3d1 gave 98.8% of lines (1,203 of 1,217) and 97.0% of branches (984 of 1,014), and hit all 40 cover points, with ``dv/coverage_unhit.tsv`` empty. ``cbd_regs`` (85.7% of branches) and ``cbd_ram_row`` (50%) are below 90%. An earlier run over 26 tests gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -685,7 +685,7 @@ The longest jobs are now the coverage runs of ``test-top-stall-ring`` (11.1 mill
 
 With 115 CPU minutes the test command needs at least 57 minutes on two cores, and we expect about 59 (an estimate, not a measurement). That is at the limit of 60 minutes and leaves no room for the seven top-level tests still to come, each of which adds a run in the simulator and one in the coverage model (about 3 CPU minutes for a test of 4 million cycles at 64 cycles per sample). The whole of ``.ci/run`` was not timed on two or on eight cores after these changes, because on the loaded machine such a run would not have ended in the time we had. On eight cores we expect 17 to 20 minutes on an idle machine, set by the model build (about 2 minutes) and the longest coverage run. The run of ``.ci/run`` on eight cores before the changes took 1,606 s.
 
-The ``.ci/run`` of commit 33edac3, with the ten top-level tests added since (late frames, the tone table twice and its reset, the interrupts, the slip field, the overrun tests, the frame-tick write and the half-symbol test), passed on a clean clone with an empty HOME in 1,128 s on the 8-core machine at a load average of about 7. The ``.ci/run`` of commit 2304422, with ``test-top-uw-limit-low`` in two builds and ``test-top-capacity-two-frames`` as a known issue added, passed on a clean clone with an empty HOME in 4,321 s (72 minutes) held to two cores of that machine with ``taskset``. It had finished the coverage model and its 37 runs after 46 minutes. That is 12 minutes over the aim of 60 minutes on two cores.
+The ``.ci/run`` of commit 33edac3, with the ten top-level tests added since (late frames, the tone table twice and its reset, the interrupts, the slip field, the overrun tests, the frame-tick write and the half-symbol test), passed on a clean clone with an empty HOME in 1,128 s on the 8-core machine at a load average of about 7. The ``.ci/run`` of commit 62bd3d1, with ``test-top-uw-limit-low`` in two builds and ``test-top-capacity-two-frames`` as a known issue added, passed on a clean clone with an empty HOME in 4,321 s (72 minutes) held to two cores of that machine with ``taskset``. It had finished the coverage model and its 37 runs after 46 minutes. That is 12 minutes over the aim of 60 minutes on two cores.
 
 Invariants
 ----------
