@@ -65,7 +65,7 @@ pnr_eq_budget = $(if $(filter $(1),$(PNR_EQ_LONG_UNITS)),$(PNR_EQ_LONG_BUDGET_S)
 PNR_SRAM_LIBS = $(sort $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/*_$(SYNTH_CORNER).lib))
 
 # Each unit is synthesized alone, flat, with the stages that guide the equivalence check.
-$(PNR_OUT)/%/synth/netlist.v: $(RTL_FILES) $(PNR_SDC) tools/unit_synth.tcl
+$(PNR_OUT)/%/synth/netlist.v: $(RTL_FILES) $(PNR_SDC) tools/unit_synth.tcl tools/clock_count.tcl
 	rm -rf $(@D)
 	mkdir -p $(@D)
 	gatesyn tools/unit_synth.tcl top=$* rtl_list=$(RTL_LIST) sdc=$(PNR_SDC) out=$(@D) \

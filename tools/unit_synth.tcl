@@ -66,28 +66,7 @@ report_cell_usage > $opt(out)/cells.rpt
 report_estimate > $opt(out)/estimate.rpt
 write_netlist -flat $opt(out)/$opt(top).v
 
-# A register that no clock reaches is never timed, here or in the layout. Clock pins tied to a
-# constant, such as the BIST clocks of the SRAM macros, are counted apart.
-set clock_pins [all_registers -clock_pins]
-set unclocked 0
-set tied 0
-foreach pin $clock_pins {
-  if {[llength [get_property $pin clocks]] > 0} {
-    continue
-  }
-  set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
-  set constant [expr {[llength $drivers] > 0}]
-  foreach driver $drivers {
-    if {![string match "sg13g2_tie*" [get_property [get_cells -of_objects $driver] ref_name]]} {
-      set constant 0
-    }
-  }
-  if {$constant} {
-    incr tied
-  } else {
-    incr unclocked
-  }
-}
-set clock_report [open $opt(out)/clocks.rpt w]
-puts $clock_report "registers [llength $clock_pins] unclocked $unclocked tied $tied"
-close $clock_report
+# CLOCKED REGISTERS
+
+source [file join [file dirname [info script]] clock_count.tcl]
+write_clock_count $opt(out)/clocks.rpt
