@@ -98,13 +98,15 @@ Power, moving sum and floor
 Peak tests
 ~~~~~~~~~~
 
-With alpha and beta as unsigned Q4.4, neighbours taken modulo 256, and ``lo(a, b) = min(S[a], S[b])``, bin k is a peak when L is at least the learning frames setting (and at least 4) and all of these hold:
+With alpha and beta as unsigned Q4.4 and neighbours taken modulo 256, bin k is a peak when L is at least the learning frames setting (and at least 4) and all of these hold:
 
 - ``16 * S[k] > alpha * F[k]`` (the alpha test);
 - ``S[k] > S[k-1]`` and ``S[k] >= S[k+1]`` (largest within one bin);
-- ``16 * S[k] > beta * lo(k-1, k-2)`` and ``16 * S[k] > beta * lo(k+1, k+2)`` (shoulders).
+- ``16 * S[k] > beta * min(S[k-1], E(k-2, k-3))`` and ``16 * S[k] > beta * min(S[k+1], E(k+2, k+3))`` (shoulders).
 
-The shoulder on each side is the lower of the two neighbouring bins. A windowed carrier midway between two bins fills both of its nearest bins, and a carrier three bins away fills the bin beyond, so comparing only with the bin two away would reject 32 carriers spaced 900 Hz apart when they lie between bins. Modulated data fluctuates like noise from frame to frame and can pass these tests now and then, which the allocator's confirmation rule absorbs.
+The far shoulder ``E(a, b)`` is ``S[a]`` when ``S[b] <= S[k]``. When ``S[b] > S[k]`` it is ``S[a] - (S[b] >> 3)``, or 0 where that is negative.
+
+A shoulder is the lower of a near and a far bin, because a windowed carrier midway between two bins fills both of its nearest bins. The bin three away only enters when it is stronger than bin k. A carrier 900 Hz (three bins) from a stronger neighbour then finds the neighbour's skirt in its far bin, up to a quarter of the neighbour's peak-bin power, while its own leakage fills the near bin. With a neighbour of twice its power and nearly the same offset from its bin centre, both bins hold about a third of S[k], and the plain test on ``min(S[k-1], S[k-2])`` fails in many frames of the carrier. Taking an eighth of the neighbour's bin off the far bin leaves the carrier's own leakage into the near bin as the limit. For the Hann window a carrier beside a neighbour of up to twice its power, 900 Hz away on either side, then has ``S[k] / min(...)`` of at least 4 at every offset, the ratio of a bin-centred carrier to the bin beside it, against 2.9 with the plain test. The carrier's own leakage into the bin three away is below 0.1% of S[k], so a lone carrier is tested as before. Noise and a data spectrum are changed only in frames in which the bin three away is stronger than k. Modulated data fluctuates like noise from frame to frame and can pass these tests now and then, which the allocator's confirmation rule absorbs.
 
 Floor freeze and update
 ~~~~~~~~~~~~~~~~~~~~~~~
