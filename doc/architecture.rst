@@ -102,11 +102,13 @@ With alpha and beta as unsigned Q4.4 and neighbours taken modulo 256, bin k is a
 
 - ``16 * S[k] > alpha * F[k]`` (the alpha test);
 - ``S[k] > S[k-1]`` and ``S[k] >= S[k+1]`` (largest within one bin);
-- ``16 * S[k] > beta * min(S[k-1], E(k-2, k-3))`` and ``16 * S[k] > beta * min(S[k+1], E(k+2, k+3))`` (shoulders).
+- ``16 * S[k] > beta * min(S[k-1], E(k-2, k-3, k-4))`` and ``16 * S[k] > beta * min(S[k+1], E(k+2, k+3, k+4))`` (shoulders).
 
-The far shoulder ``E(a, b)`` is ``S[a]`` when ``S[b] <= S[k]``. When ``S[b] > S[k]`` it is ``S[a] - (S[b] >> 3)``, or 0 where that is negative.
+The far shoulder ``E(a, b, c)`` is ``S[a]``, unless bin b is a local maximum stronger than bin k (``S[b] > S[k]``, ``S[b] >= S[a]`` and ``S[b] >= S[c]``). It is then ``max(S[a] - (S[b] >> 3) - (S[b] >> 4), S[a] >> 2)``.
 
-A shoulder is the lower of a near and a far bin, because a windowed carrier midway between two bins fills both of its nearest bins. The bin three away only enters when it is stronger than bin k. A carrier 900 Hz (three bins) from a stronger neighbour then finds the neighbour's skirt in its far bin, up to a quarter of the neighbour's peak-bin power, while its own leakage fills the near bin. With a neighbour of twice its power and nearly the same offset from its bin centre, both bins hold about a third of S[k], and the plain test on ``min(S[k-1], S[k-2])`` fails in many frames of the carrier. Taking an eighth of the neighbour's bin off the far bin leaves the carrier's own leakage into the near bin as the limit. For the Hann window a carrier beside a neighbour of up to twice its power, 900 Hz away on either side, then has ``S[k] / min(...)`` of at least 4 at every offset, the ratio of a bin-centred carrier to the bin beside it, against 2.9 with the plain test. The carrier's own leakage into the bin three away is below 0.1% of S[k], so a lone carrier is tested as before. Noise and a data spectrum are changed only in frames in which the bin three away is stronger than k. Modulated data fluctuates like noise from frame to frame and can pass these tests now and then, which the allocator's confirmation rule absorbs.
+A shoulder is the lower of a near and a far bin, because a windowed carrier midway between two bins fills both of its nearest bins. A carrier 900 Hz (three bins) from a stronger neighbour finds the neighbour's skirt in its far bin while its own leakage fills the near bin. With a neighbour of twice its power and about the same offset from its bin centre, both bins hold about a third of S[k], and a test on ``min(S[k-1], S[k-2])`` fails in many frames of the carrier. The far bin is therefore reduced by 3/16 of the neighbour's bin, which holds most of the skirt, but only when that bin is a local maximum above S[k], as a carrier's peak bin is, and never below a quarter of its own value, so that a bin between two strong tones keeps a shoulder. For the Hann window and exact 900 Hz spacing, a carrier beside neighbours of up to twice its power, on one side or both, has S[k] at least 4 times its shoulder at every offset (4.7 with neighbours of exactly twice its power), against 2.9 with the plain far bin. The carrier's own leakage into the bin three away is below 0.1% of S[k], so a lone carrier is tested as before.
+
+A noise bin is changed only in frames in which the bin three away is a local maximum stronger than it, which leaves the noise peak rate as it was (``scanner-noise``). On the falling edge of a data spectrum, where a burst's preamble lines also lie, the bin three away towards the centre of the spectrum is often such a maximum, so these bins pass somewhat more often than with the plain far bin. Modulated data fluctuates like noise from frame to frame and can pass these tests now and then. The allocator's confirmation rule absorbs most of these peaks, but not all (see ``model-lone-bursts`` under Allocator).
 
 Floor freeze and update
 ~~~~~~~~~~~~~~~~~~~~~~~
