@@ -88,11 +88,12 @@ false-sync: $(FALSE_SYNC)
 	$(FALSE_SYNC) 20000 | tee $(CURVES_OUT)/false-sync.txt
 
 # Thirty-two 4,800-baud bursts starting within three frames through the whole model, on the seed of
-# test-top-capacity-close and 20 more. The variables give longer runs and other spreads.
+# test-top-capacity-close and 20 more. The variables give longer runs, other spreads and the comb.
 CAPACITY_CLOSE := $(CURVES_OUT)/cbd_capacity_close
 CAPACITY_SEEDS ?= 20
 CAPACITY_SPREAD ?= 3
 CAPACITY_SEED ?= top_capacity_close
+CAPACITY_LAYOUT ?= grid
 
 $(CAPACITY_CLOSE): dv/curves/cbd_capacity_close.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
 	@mkdir -p $(@D)
@@ -101,20 +102,18 @@ $(CAPACITY_CLOSE): dv/curves/cbd_capacity_close.c $(CURVES_MODEL) $(CURVES_OUT)/
 .PHONY: model-capacity-close
 TESTS += model-capacity-close
 model-capacity-close: $(CAPACITY_CLOSE)
-	$(CAPACITY_CLOSE) $(CAPACITY_SEEDS) $(CAPACITY_SPREAD) $(CAPACITY_SEED) | tee $(CURVES_OUT)/model-capacity-close.txt
+	$(CAPACITY_CLOSE) $(CAPACITY_SEEDS) $(CAPACITY_SPREAD) $(CAPACITY_SEED) $(CAPACITY_LAYOUT) | tee $(CURVES_OUT)/model-capacity-close.txt
 
-# Starts spread over six frames: a carrier seen in C - 1 frames before its neighbours' preamble
-# lines hide it is lost without a record or a drop
+# The same with the starts spread over six frames, 201 seeds
 .PHONY: model-capacity-spread
-KNOWN_ISSUES += model-capacity-spread
+TESTS += model-capacity-spread
 model-capacity-spread: $(CAPACITY_CLOSE)
 	$(CAPACITY_CLOSE) 200 6 top_capacity | tee $(CURVES_OUT)/model-capacity-spread.txt
 
-# Thirty-two bursts on a 900 Hz comb with first symbols within two frames at 15 dB, 201 seeds. The
-# BPSK carrier at 7,757.6 Hz lies three bins above an OQPSK carrier of twice its power and often
-# fails its lower shoulder test, so in most runs it is seen in fewer than C frames.
+# Thirty-two bursts on a 900 Hz comb of mixed modes with first symbols within two frames at 15 dB,
+# 201 seeds, so that BPSK carriers lie three bins from QPSK and OQPSK carriers of twice their power
 .PHONY: model-capacity-two-frames
-KNOWN_ISSUES += model-capacity-two-frames
+TESTS += model-capacity-two-frames
 model-capacity-two-frames: $(CAPACITY_CLOSE)
 	$(CAPACITY_CLOSE) 200 2 top_capacity_two_frames comb | tee $(CURVES_OUT)/model-capacity-two-frames.txt
 
@@ -166,3 +165,19 @@ $(LINE_SEGMENT): dv/curves/cbd_line_segment.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_
 TESTS += model-line-segment
 model-line-segment: $(LINE_SEGMENT)
 	$(LINE_SEGMENT) | tee $(CURVES_OUT)/model-line-segment.txt
+
+# One burst at a time through the whole model, in every mode and rate at 15 dB and 25 dB, 1,000 runs
+# per case (about 95 CPU seconds)
+LONE_BURSTS := $(CURVES_OUT)/cbd_lone_bursts
+LONE_BURST_RUNS ?= 1000
+
+$(LONE_BURSTS): dv/curves/cbd_lone_bursts.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+	@mkdir -p $(@D)
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
+
+# A lone 4,800-baud burst's data spectrum or preamble lines give a second detection in about one run
+# in a hundred
+.PHONY: model-lone-bursts
+KNOWN_ISSUES += model-lone-bursts
+model-lone-bursts: $(LONE_BURSTS)
+	$(LONE_BURSTS) $(LONE_BURST_RUNS) | tee $(CURVES_OUT)/model-lone-bursts.txt

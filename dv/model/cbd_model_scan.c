@@ -26,6 +26,15 @@ static long long asr(long long x, int n) { return x >= 0 ? x >> n : ~(~x >> n); 
 static long long rnd(long long x, int n) { return asr(x + (1LL << (n - 1)), n); }
 static long long min2(long long a, long long b) { return a < b ? a : b; }
 
+/* far shoulder E(a, b, c), less 3/16 of a local maximum at b that is stronger than the candidate */
+static long long far_shoulder(long long s, long long a, long long b, long long c) {
+  long long less;
+
+  if (b <= s || b < a || b < c) return a;
+  less = a - (b >> 3) - (b >> 4);
+  return less > (a >> 2) ? less : a >> 2;
+}
+
 static int bitrev8(int n) {
   int r = 0;
   for (int i = 0; i < 8; i++) r |= ((n >> i) & 1) << (7 - i);
@@ -109,11 +118,13 @@ int cbd_scan_run(const int *iq, unsigned scan_cfg, unsigned scan_freeze, long lo
     long long s = sum[k];
     long long s1 = sum[(k + BINS - 1) % BINS], s2 = sum[(k + BINS - 2) % BINS];
     long long t1 = sum[(k + 1) % BINS], t2 = sum[(k + 2) % BINS], target;
+    long long below = far_shoulder(s, s2, sum[(k + BINS - 3) % BINS], sum[(k + BINS - 4) % BINS]);
+    long long above = far_shoulder(s, t2, sum[(k + 3) % BINS], sum[(k + 4) % BINS]);
     int near = 0, peak;
 
     for (int d = -2; d <= 2; d++) near |= alpha_ok[(k + d + BINS) % BINS];
-    peak = learn >= peak_from && alpha_ok[k] && s > s1 && s >= t1 && 16 * s > beta * min2(s1, s2) &&
-           16 * s > beta * min2(t1, t2);
+    peak = learn >= peak_from && alpha_ok[k] && s > s1 && s >= t1 && 16 * s > beta * min2(s1, below) &&
+           16 * s > beta * min2(t1, above);
 
     bin[CBD_BIN_XR] = xr[k];
     bin[CBD_BIN_XI] = xi[k];
