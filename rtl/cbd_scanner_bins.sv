@@ -53,17 +53,19 @@ module cbd_scanner_bins #(
   localparam int unsigned HistoryDepth = 4 * Points;
   localparam int unsigned MinLearn = 4;  // moving sum full, floor loaded
 
-  // A slot of four cycles per position. Positions 0 to 255 are bins 254, 255 and 0 to 253, so
-  // the window around bin 0 is complete early. Positions 256 to 259 replay bins 254, 255, 0 and
-  // 1 from saved entries to close the window around bins 252 to 255.
+  // A slot of four cycles per position. Positions 0 to 255 are bins 252 to 255 and 0 to 251, so
+  // the window around bin 0 is complete early. Positions 256 to 263 replay bins 252 to 255 and 0
+  // to 3 from saved entries to close the windows around bins 248 to 255.
   localparam int unsigned SlotW = 9;
-  localparam int unsigned Replays = 4;
+  localparam int unsigned Lead = 4;  // window entries ahead of the center, out to its far shoulder
+  localparam int unsigned Center = Lead;
+  localparam int unsigned Replays = 2 * Lead;
   localparam int unsigned ReadSlots = Points;
   localparam int unsigned FirstReplaySlot = Points + 1;
   localparam int unsigned LastPushSlot = Points + Replays;
-  localparam int unsigned FirstDecideSlot = 6;
+  localparam int unsigned FirstDecideSlot = 2 * Lead + 2;
   localparam int unsigned LastSlot = LastPushSlot + 1;
-  localparam int unsigned WindowSize = 5;
+  localparam int unsigned WindowSize = 2 * Lead;  // down to three bins below the center
 
   typedef enum logic [1:0] {
     BinsIdle,
@@ -80,13 +82,25 @@ module cbd_scanner_bins #(
   } record_t;
 
   typedef struct packed {
-    logic [BinW-1:0]    bin;
-    logic [PowerW-1:0]  sum;
-    logic [PowerW-1:0]  floor;     // before this frame's update
-    logic [HotW-1:0]    hot;       // before this frame's update
-    logic               alpha;     // alpha test passed
-    logic [ScaledW-1:0] shoulder;  // beta times the lower of this bin and the next
+    logic [BinW-1:0]   bin;
+    logic [PowerW-1:0] sum;
+    logic [PowerW-1:0] floor;  // before this frame's update
+    logic [HotW-1:0]   hot;    // before this frame's update
+    logic              alpha;  // alpha test passed
   } entry_t;
+
+  // Replayed fields. Bins 252 to 255 come back to the center, bins 0 to 3 only pass above it.
+  typedef struct packed {
+    logic [PowerW-1:0] sum;
+    logic [PowerW-1:0] floor;
+    logic [HotW-1:0]   hot;
+    logic              alpha;
+  } below_t;
+
+  typedef struct packed {
+    logic [PowerW-1:0] sum;
+    logic              alpha;
+  } above_t;
 
   state_e             state_q;
   logic   [SlotW-1:0] slot_q;
@@ -97,6 +111,7 @@ module cbd_scanner_bins #(
   logic               write_history;
   logic               push_active;
   logic               replay;
+  logic               replay_above;
   logic               decide_active;
   logic   [ BinW-1:0] read_bin;
   logic               learned;
@@ -107,8 +122,9 @@ module cbd_scanner_bins #(
                          (slot_q <= SlotW'(ReadSlots));
   assign push_active = (slot_q >= SlotW'(1)) && (slot_q <= SlotW'(LastPushSlot));
   assign replay = slot_q >= SlotW'(FirstReplaySlot);
+  assign replay_above = slot_q >= SlotW'(FirstReplaySlot + Lead);
   assign decide_active = (state_q == BinsSlots) && (slot_q >= SlotW'(FirstDecideSlot));
-  assign read_bin = slot_q[BinW-1:0] - BinW'(2);
+  assign read_bin = slot_q[BinW-1:0] - BinW'(Lead);
   assign floor_valid = learn_i >= LearnW'(MinLearn);
   assign learned = floor_valid && (learn_i >= cfg_i.learn_frames);
   assign advance = (phase_q != 2'd3) || commit;
@@ -166,12 +182,12 @@ module cbd_scanner_bins #(
   assign history_addr = {slot_i, (phase_q == 2'd2) ? hand_bin_q : read_bin};
   assign record_en = (phase_q == 2'd0 && read_active) || (phase_q == 2'd2 && decide_active);
   assign record_we = phase_q == 2'd2;
-  assign record_addr = (phase_q == 2'd2) ? window_q[2].bin : read_bin;
+  assign record_addr = (phase_q == 2'd2) ? window_q[Center].bin : read_bin;
   // The FFT RAM is read in phase 3 for the next slot, and for slot 0 in the marker state, so
   // that the squares can start in phase 1 on the product register of the scanner
   assign ram_en_o = (state_q == BinsMark) ||
                     ((state_q == BinsSlots) && (phase_q == 2'd3) && (slot_q < SlotW'(ReadSlots - 1)));
-  assign ram_addr_o = (state_q == BinsMark) ? BinW'(Points - 2) : read_bin + 1'b1;
+  assign ram_addr_o = (state_q == BinsMark) ? BinW'(Points - Lead) : read_bin + 1'b1;
 
   // STAGE 1: READ AND SQUARE
 
@@ -219,7 +235,7 @@ module cbd_scanner_bins #(
   logic               alpha_q;
   logic [FactorW-1:0] factor_a;
   logic [ PowerW-1:0] factor_b;
-  logic [ PowerW-1:0] lower_q;  // lower sum of window entries 0 and 1
+  logic [ PowerW-1:0] lower_q;  // lower of the near and far shoulder, for beta
   logic [ScaledW-1:0] scaled;
   logic [ScaledW-1:0] sixteen_sum;
 
@@ -228,9 +244,9 @@ module cbd_scanner_bins #(
   assign new_sum = prior_sum + PowerW'(hand_power_q) - oldest;
   assign sixteen_sum = ScaledW'(sum_q) << FactorFracW;
 
-  // One multiplier for beta in phase 0 and alpha in phase 1
-  assign factor_a = (phase_q == 2'd0) ? cfg_i.beta : cfg_i.alpha;
-  assign factor_b = (phase_q == 2'd0) ? lower_q : hand_record_q.floor;
+  // One multiplier for alpha in phase 1 and beta in the other phases
+  assign factor_a = (phase_q == 2'd1) ? cfg_i.alpha : cfg_i.beta;
+  assign factor_b = (phase_q == 2'd1) ? hand_record_q.floor : lower_q;
   assign scaled = ScaledW'(factor_a) * ScaledW'(factor_b);
 
   always_ff @(posedge clk_i) begin
@@ -244,14 +260,17 @@ module cbd_scanner_bins #(
     end
   end
 
-  // STAGE 3: WINDOW OF FIVE BINS AND DECISION
+  // STAGE 3: WINDOW OF EIGHT BINS AND DECISION
 
-  entry_t                    saved_q                                                    [Replays];
+  below_t                    below_q                                                       [Lead];
+  above_t                    above_q                                                       [Lead];
+  logic        [   BinW-1:0] replay_bin;
   entry_t                    incoming;
-  entry_t                    moving;
+  below_t                    incoming_fields;
   entry_t                    center;
-  logic        [ScaledW-1:0] shoulder_q;  // for the bin after the center
   logic        [ScaledW-1:0] center_scaled;
+  logic        [ScaledW-1:0] lower_shoulder_q;  // beta times the shoulder below the center
+  logic        [ScaledW-1:0] upper_shoulder_q;  // and above it
   logic                      largest;
   logic                      shoulders;
   logic                      near;
@@ -261,8 +280,7 @@ module cbd_scanner_bins #(
   logic signed [  DiffW-1:0] floor_step;
   logic signed [  DiffW-1:0] floor_step_q;
   logic        [  PoolW-1:0] pool_window;
-  logic        [  PoolW-1:0] pool_window_q;  // window part of the five-bin sum
-  logic        [ PowerW-1:0] pool_incoming_q;  // incoming part of the five-bin sum
+  logic        [  PoolW-1:0] pool_window_q;  // five-bin sum without its top bin
   logic        [  PoolW-1:0] pooled;
   logic        [ PowerW-1:0] pooled_q;  // five-bin sum of the next center, divided by 8
   logic        [  DiffW-1:0] double_sum;
@@ -278,31 +296,36 @@ module cbd_scanner_bins #(
   logic        [ PowerW-1:0] slope_magnitude_q;
   logic        [   DenW-1:0] curvature_q;
 
+  assign replay_bin = slot_q[BinW-1:0] - BinW'(Lead + 1);
+
+  // Bins 0 to 3 do not reach the center again, so their replays keep whatever floor and hot
+  // count the other store shows
   always_comb begin
-    incoming = saved_q[2'(slot_q-SlotW'(FirstReplaySlot))];
-    if (!replay) begin
-      incoming.bin      = hand_bin_q;
-      incoming.sum      = sum_q;
-      incoming.floor    = hand_record_q.floor;
-      incoming.hot      = hand_record_q.hot;
-      incoming.alpha    = alpha_q;
-      incoming.shoulder = '0;
+    incoming.bin   = hand_bin_q;
+    incoming.sum   = sum_q;
+    incoming.floor = hand_record_q.floor;
+    incoming.hot   = hand_record_q.hot;
+    incoming.alpha = alpha_q;
+    if (replay) begin
+      incoming.bin   = replay_bin;
+      incoming.sum   = below_q[0].sum;
+      incoming.floor = below_q[0].floor;
+      incoming.hot   = below_q[0].hot;
+      incoming.alpha = below_q[0].alpha;
+    end
+    if (replay_above) begin
+      incoming.sum   = above_q[0].sum;
+      incoming.alpha = above_q[0].alpha;
     end
   end
 
-  // The entry after the center takes its shoulder product as it moves in
-  always_comb begin
-    moving = window_q[1];
-    moving.shoulder = shoulder_q;
-  end
-
-  // Window entries 0 to 4 are bins k + 2 down to k - 2 around the center k
-  assign center = window_q[2];
+  // Window entries 0 to 7 are bins k + 4 down to k - 3 around the center k
+  assign center = window_q[Center];
   assign center_scaled = ScaledW'(center.sum) << FactorFracW;
-  assign largest = (center.sum > window_q[3].sum) && (center.sum >= window_q[1].sum);
-  assign shoulders = (center_scaled > window_q[4].shoulder) && (center_scaled > shoulder_q);
-  assign near = window_q[0].alpha || window_q[1].alpha || window_q[2].alpha ||
-                window_q[3].alpha || window_q[4].alpha;
+  assign largest = (center.sum > window_q[Center+1].sum) && (center.sum >= window_q[Center-1].sum);
+  assign shoulders = (center_scaled > lower_shoulder_q) && (center_scaled > upper_shoulder_q);
+  assign near = window_q[Center-2].alpha || window_q[Center-1].alpha || center.alpha ||
+                window_q[Center+1].alpha || window_q[Center+2].alpha;
   assign new_hot = !near ? '0 : (&center.hot) ? center.hot : center.hot + 1'b1;
   assign frozen = near && (LearnW'(new_hot) <= cfg_i.freeze_max);
   assign floor_diff = DiffW'(target_q) - DiffW'(center.floor);
@@ -311,16 +334,17 @@ module cbd_scanner_bins #(
 
   // Floor target of the entry that becomes the center at the next shift. While learning it is
   // the five-bin sum, held to at most twice the bin's own sum, so that a strong tone does not
-  // raise the floors of its neighbours. The sum is taken over phases 1 and 2, because its inputs
-  // hold still from phase 1 on.
-  assign pool_window = (PoolW'(window_q[0].sum) << 1) + (PoolW'(window_q[1].sum) << 1) +
-                       (PoolW'(window_q[2].sum) << 1) + PoolW'(window_q[3].sum);
-  assign pooled = pool_window_q + PoolW'(pool_incoming_q);
-  assign double_sum = DiffW'(window_q[1].sum) << 1;
+  // raise the floors of its neighbours. The sum is taken over phases 1 and 2 to keep five
+  // operands off one path.
+  assign pool_window = (PoolW'(window_q[Center-2].sum) << 1) +
+                       (PoolW'(window_q[Center-1].sum) << 1) + (PoolW'(center.sum) << 1) +
+                       PoolW'(window_q[Center+1].sum);
+  assign pooled = pool_window_q + PoolW'(window_q[Center-3].sum);
+  assign double_sum = DiffW'(window_q[Center-1].sum) << 1;
   assign learn_target = (DiffW'(pooled_q) > double_sum) ? PowerW'(double_sum) : pooled_q;
-  assign slope = DiffW'(window_q[1].sum) - DiffW'(window_q[3].sum);
-  assign curvature = (DenW'(center.sum) << 2) - (DenW'(window_q[3].sum) << 1) -
-                     (DenW'(window_q[1].sum) << 1);
+  assign slope = DiffW'(window_q[Center-1].sum) - DiffW'(window_q[Center+1].sum);
+  assign curvature = (DenW'(center.sum) << 2) - (DenW'(window_q[Center+1].sum) << 1) -
+                     (DenW'(window_q[Center-1].sum) << 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,7 +363,6 @@ module cbd_scanner_bins #(
   always_ff @(posedge clk_i) begin
     if (state_q == BinsSlots) begin
       if (phase_q == 2'd0) begin
-        shoulder_q   <= scaled;
         floor_step_q <= frozen ? '0 : floor_step;
       end
       if (phase_q == 2'd1) begin
@@ -349,24 +372,111 @@ module cbd_scanner_bins #(
         slope_magnitude_q <= PowerW'(slope[DiffW-1] ? -slope : slope);
         curvature_q       <= curvature;
         pool_window_q     <= pool_window;
-        pool_incoming_q   <= incoming.sum;
       end
       if (phase_q == 2'd2) begin
         pooled_q <= PowerW'(pooled >> 3);
       end
-      // The lower of the two entries that will be 0 and 1 after the shift is taken along with
-      // it, so that the compare is not in front of the multiplier in phase 0.
       if (phase_q == 2'd3 && advance) begin
-        target_q    <= learned ? window_q[1].sum : learn_target;
-        lower_q     <= (incoming.sum < window_q[0].sum) ? incoming.sum : window_q[0].sum;
+        target_q    <= learned ? window_q[Center-1].sum : learn_target;
         window_q[0] <= incoming;
-        window_q[1] <= window_q[0];
-        window_q[2] <= moving;
-        window_q[3] <= window_q[2];
-        window_q[4] <= window_q[3];
-        if (slot_q <= SlotW'(Replays)) begin
-          saved_q[2'(slot_q-1'b1)] <= incoming;
+        for (int i = 1; i < WindowSize; i++) begin
+          window_q[i] <= window_q[i-1];
         end
+      end
+    end
+  end
+
+  // SHOULDERS
+
+  // Both shoulders of the next center, entry 3, are formed in the slot before its decision, the
+  // lower one in phases 0 and 1 and the upper one in phases 2 and 3. In that slot entry 7 holds
+  // bin k - 4 and the incoming entry bin k + 4. The first phase of each side registers the
+  // discounted far bin and the local maximum test, and the second selects the lower of the near
+  // and far shoulder, so that no compare or subtraction stands in front of the multiplier. The
+  // products follow in phase 2 and in phase 0 of the decision slot.
+  logic                     upper_side;
+  logic        [PowerW-1:0] next_sum;  // S[k] of the next center
+  logic        [PowerW-1:0] near_sum;
+  logic        [PowerW-1:0] far_sum;
+  logic        [PowerW-1:0] beyond_sum;  // a stronger local maximum here discounts the far bin
+  logic        [PowerW-1:0] outer_sum;
+  logic        [PowerW-1:0] quarter;
+  logic signed [ DiffW-1:0] discounted;
+  logic signed [ DiffW-1:0] discounted_q;
+  logic                     beyond_peak_q;
+  logic                     discount_kept;
+  logic        [PowerW-1:0] far_shoulder;
+  logic                     near_lower;
+
+  assign upper_side = phase_q[1];
+  assign next_sum = window_q[Center-1].sum;
+  assign near_sum = upper_side ? window_q[Center-2].sum : center.sum;
+  assign far_sum = upper_side ? window_q[Center-3].sum : window_q[Center+1].sum;
+  assign beyond_sum = upper_side ? window_q[Center-4].sum : window_q[Center+2].sum;
+  assign outer_sum = upper_side ? incoming.sum : window_q[Center+3].sum;
+  assign quarter = far_sum >> 2;
+  assign discounted = DiffW'(far_sum) - DiffW'(beyond_sum >> 3) - DiffW'(beyond_sum >> 4);
+
+  // The discounted far bin can be negative, and the quarter never is. All three compares with the
+  // near bin run in parallel.
+  assign discount_kept = discounted_q > $signed(DiffW'(quarter));
+
+  always_comb begin
+    far_shoulder = far_sum;
+    near_lower   = near_sum < far_sum;
+    if (beyond_peak_q && discount_kept) begin
+      far_shoulder = PowerW'(discounted_q);
+      near_lower   = $signed(DiffW'(near_sum)) < discounted_q;
+    end else if (beyond_peak_q) begin
+      far_shoulder = quarter;
+      near_lower   = near_sum < quarter;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == BinsSlots) begin
+      if (phase_q == 2'd0 || phase_q == 2'd2) begin
+        discounted_q <= discounted;
+        beyond_peak_q <= (beyond_sum > next_sum) && (beyond_sum >= far_sum) &&
+                         (beyond_sum >= outer_sum);
+      end
+      if (phase_q == 2'd1 || (phase_q == 2'd3 && advance)) begin
+        lower_q <= near_lower ? near_sum : far_shoulder;
+      end
+      if (phase_q == 2'd0) begin
+        upper_shoulder_q <= scaled;
+      end
+      if (phase_q == 2'd2) begin
+        lower_shoulder_q <= scaled;
+      end
+    end
+  end
+
+  // REPLAY STORES
+
+  assign incoming_fields = '{
+          sum: incoming.sum,
+          floor: incoming.floor,
+          hot: incoming.hot,
+          alpha: incoming.alpha
+      };
+
+  // Each store takes its four bins as they first move in and turns once through their replays,
+  // so the next replay is always entry 0. The store below also shifts in slot 0, and that stale
+  // entry is out by the end of slot 4.
+  always_ff @(posedge clk_i) begin
+    if (state_q == BinsSlots && phase_q == 2'd3 && advance) begin
+      if (slot_q <= SlotW'(Lead) || (replay && !replay_above)) begin
+        for (int i = 0; i < Lead - 1; i++) begin
+          below_q[i] <= below_q[i+1];
+        end
+        below_q[Lead-1] <= incoming_fields;
+      end
+      if ((slot_q > SlotW'(Lead) && slot_q <= SlotW'(Replays)) || replay_above) begin
+        for (int i = 0; i < Lead - 1; i++) begin
+          above_q[i] <= above_q[i+1];
+        end
+        above_q[Lead-1] <= '{sum: incoming.sum, alpha: incoming.alpha};
       end
     end
   end
@@ -462,7 +572,7 @@ module cbd_scanner_bins #(
   assign done_o = (state_q == BinsDone);
 
   logic unused_bits;
-  assign unused_bits = ^{divide_done, center.shoulder, mul_p_i[OperandW*2-1:BinPowerW]};
+  assign unused_bits = ^{divide_done, mul_p_i[OperandW*2-1:BinPowerW]};
 
   // ASSERTIONS
 
@@ -513,6 +623,106 @@ module cbd_scanner_bins #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == BinsSlots |-> slot_q <= SlotW'(LastSlot))
   else $error("cbd_scanner_bins: slot past the last one");
+
+  // Window and replay order. From the slot before the first decision the window holds
+  // consecutive bins, and every entry that comes in is the bin after the one before it. The
+  // replay compare takes unknown bits as equal, since the records are unknown until the first
+  // frame has written them.
+  below_t first_entry_q[Points];  // each bin's fields as it first came in
+  below_t first;
+
+  assign first = first_entry_q[incoming.bin];
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == BinsSlots && phase_q == 2'd3 && advance && push_active && !replay) begin
+      first_entry_q[incoming.bin] <= incoming_fields;
+    end
+  end
+
+  for (genvar i = 0; i < WindowSize - 1; i++) begin : g_window_check
+    window_order_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state_q == BinsSlots && slot_q >= SlotW'(FirstDecideSlot - 1)
+                     |-> window_q[i].bin == window_q[i+1].bin + 1'b1)
+    else
+      $error(
+          "cbd_scanner_bins: window entry %0d holds bin %0d above bin %0d",
+          i,
+          window_q[i].bin,
+          window_q[i+1].bin
+      );
+  end
+
+  center_bin_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide_active |-> center.bin == slot_q[BinW-1:0] - BinW'(FirstDecideSlot))
+  else $error("cbd_scanner_bins: center bin %0d in slot %0d", center.bin, slot_q);
+
+  incoming_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == BinsSlots && push_active
+                   |-> incoming.bin == slot_q[BinW-1:0] - BinW'(Lead + 1))
+  else $error("cbd_scanner_bins: bin %0d moves in at slot %0d", incoming.bin, slot_q);
+
+  replay_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == BinsSlots && push_active && replay
+                   |-> {incoming.sum, incoming.alpha} === {first.sum, first.alpha} &&
+                   (replay_above || incoming_fields === first))
+  else $error("cbd_scanner_bins: replay of bin %0d differs from its first entry", incoming.bin);
+
+  // Shoulders of the center straight from the rule, in 64 bits. Bin k - 4 has left the window by
+  // the decision slot, so its sum is kept from the last shift.
+  localparam int unsigned WideW = 64;
+
+  logic [PowerW-1:0] left_sum_q;
+  logic [PowerW-1:0] above_shoulder;  // min(S[k+1], E(k+2, k+3, k+4))
+  logic [PowerW-1:0] below_shoulder;  // min(S[k-1], E(k-2, k-3, k-4))
+
+  function automatic logic [PowerW-1:0] rule_shoulder(
+      input logic [PowerW-1:0] center_sum, input logic [PowerW-1:0] near_bin,
+      input logic [PowerW-1:0] far_bin, input logic [PowerW-1:0] beyond_bin,
+      input logic [PowerW-1:0] outer_bin);
+    logic signed [WideW-1:0] far;
+    far = $signed(WideW'(far_bin));
+    if (beyond_bin > center_sum && beyond_bin >= far_bin && beyond_bin >= outer_bin) begin
+      far = $signed(WideW'(far_bin)) - $signed(WideW'(beyond_bin >> 3)) -
+          $signed(WideW'(beyond_bin >> 4));
+      if (far < $signed(WideW'(far_bin >> 2))) begin
+        far = $signed(WideW'(far_bin >> 2));
+      end
+    end
+    return ($signed(WideW'(near_bin)) < far) ? near_bin : PowerW'(far);
+  endfunction
+
+  assign above_shoulder = rule_shoulder(
+      center.sum,
+      window_q[Center-1].sum,
+      window_q[Center-2].sum,
+      window_q[Center-3].sum,
+      window_q[Center-4].sum
+  );
+  assign below_shoulder = rule_shoulder(
+      center.sum, window_q[Center+1].sum, window_q[Center+2].sum, window_q[Center+3].sum, left_sum_q
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == BinsSlots && phase_q == 2'd3 && advance) begin
+      left_sum_q <= window_q[WindowSize-1].sum;
+    end
+  end
+
+  shoulder_operands_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide_active && phase_q == 2'd0 |-> lower_q == above_shoulder)
+  else $error("cbd_scanner_bins: upper shoulder operand of bin %0d off the rule", center.bin);
+
+  shoulder_products_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide_active && phase_q == 2'd1
+                   |-> lower_shoulder_q == ScaledW'(cfg_i.beta) * ScaledW'(below_shoulder) &&
+                   upper_shoulder_q == ScaledW'(cfg_i.beta) * ScaledW'(above_shoulder))
+  else $error("cbd_scanner_bins: shoulder products of bin %0d off the rule", center.bin);
 
   // No work left and the product reads, for the checks of the scanner
   logic idle;

@@ -1,5 +1,5 @@
 SCANNER_MODEL_OUT = $(BUILD)/scanner_model
-SCANNER_MODEL_CASES := tones noise adjacent carriers burst cw settings
+SCANNER_MODEL_CASES := tones noise adjacent carriers burst cw settings shoulder
 SCANNER_MODEL_C = dv/channel/cbd_channel.c $(addprefix $(MODEL_DIR)/,cbd_model.c cbd_model_scan.c cbd_model_alloc.c) $(MODEL_DEMOD_SRC)
 SCANNER_MODEL_ARGS = -f dv/unit/scanner_model/scanner_model.f $(SCANNER_MODEL_C) --top tb_cbd_scanner_model
 

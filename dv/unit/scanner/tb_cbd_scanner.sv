@@ -264,6 +264,15 @@ module tb_cbd_scanner;
     return int'((value + (longint'(1) <<< (shift - 1))) >>> shift);
   endfunction
 
+  // Far shoulder E(a, b, c) of bin k: bin a, less 3/16 of bin b when b is a local maximum above
+  // bin k, and never below a quarter of bin a
+  function automatic longint far_shoulder(longint s_k, longint s_a, longint s_b, longint s_c);
+    longint discounted;
+    if (s_b <= s_k || s_b < s_a || s_b < s_c) return s_a;
+    discounted = s_a - (s_b >>> 3) - (s_b >>> 4);
+    return (discounted > (s_a >>> 2)) ? discounted : s_a >>> 2;
+  endfunction
+
   function automatic void check16(int value, string what);
     if (value > 32767 || value < -32768)
       fail($sformatf("model %s %0d leaves 16 bits", what, value));
@@ -368,6 +377,8 @@ module tb_cbd_scanner;
       longint s_m2;
       longint s_p1;
       longint s_p2;
+      longint far_before;
+      longint far_after;
       longint lo_before;
       longint lo_after;
       bit largest;
@@ -376,8 +387,10 @@ module tb_cbd_scanner;
       s_m2 = s[(k+254)%256];
       s_p1 = s[(k+1)%256];
       s_p2 = s[(k+2)%256];
-      lo_before = (s_m1 < s_m2) ? s_m1 : s_m2;
-      lo_after = (s_p1 < s_p2) ? s_p1 : s_p2;
+      far_before = far_shoulder(s[k], s_m2, s[(k+253)%256], s[(k+252)%256]);
+      far_after = far_shoulder(s[k], s_p2, s[(k+3)%256], s[(k+4)%256]);
+      lo_before = (s_m1 < far_before) ? s_m1 : far_before;
+      lo_after = (s_p1 < far_after) ? s_p1 : far_after;
       largest = (s[k] > s_m1) && (s[k] >= s_p1);
       shoulders = (16 * s[k] > longint'(c.beta) * lo_before) && (16 * s[k] > longint'(c.beta) * lo_after);
       m.bin_values[k].near = 1'b0;

@@ -223,7 +223,7 @@ module tb_cbd_scanner_model;
   longint frame_events;
   longint late_events;
 
-  // Peaks of the current case as seen at the peak port, for the property checks
+  // Peaks of the current case as they left the peak port, for the property checks
   peak_expect_t seen_peaks[$];
 
   function automatic void fail(string text);
@@ -360,7 +360,8 @@ module tb_cbd_scanner_model;
              want.tone,
              want.power
              ));
-      seen_peaks.push_back(want);
+      seen_peaks.push_back('{marker: 1'b0, frame: longint'(peak.frame), bin: want.bin,
+                           tone: longint'(peak.tone), power: longint'(peak.power)});
     end
   endfunction
 
@@ -611,6 +612,48 @@ module tb_cbd_scanner_model;
            ));
   endtask
 
+  // A carrier 0.12 bin below its bin centre with a neighbour of twice its power 900 Hz below, and
+  // the mirror image of the pair in the negative half of the band. The neighbour's skirt fills the
+  // carrier's far shoulder bin. Each carrier must be a peak in at least three quarters of the
+  // frames from the one whose moving sum holds it whole.
+  task automatic case_shoulder();
+    longint first = 18;
+    longint last = 38;
+    real carrier_hz = (26.0 - 0.12) * BinHz;
+    real amplitude = 300.0;
+    real carriers_hz[2];
+    int frames = int'(last - first - 2);
+    int needed = (3 * frames + 3) / 4;
+
+    carriers_hz = '{carrier_hz, -carrier_hz};
+    start_case("shoulder", 30.0, ScanCfgReset, FreezeReset);
+    void'(cbd_chan_add_cw(chan, carrier_hz, amplitude, first * FrameStep, -1));
+    void'(cbd_chan_add_cw(chan, carrier_hz - 900.0, amplitude * $sqrt(2.0), first * FrameStep, -1));
+    void'(cbd_chan_add_cw(chan, -carrier_hz, amplitude, first * FrameStep, -1));
+    void'(cbd_chan_add_cw(
+        chan, -carrier_hz + 900.0, amplitude * $sqrt(2.0), first * FrameStep, -1
+    ));
+    run_frames(last);
+    end_case();
+    foreach (carriers_hz[c]) begin
+      int hits = 0;
+      for (longint frame = first + 3; frame <= last; frame++) begin
+        if (peaks_near(frame, carriers_hz[c] / BinHz, 0.5) == 1) hits++;
+      end
+      $display(
+          "%s: carrier at %0.1f Hz beside a neighbour of twice its power: a peak in %0d of %0d frames",
+          case_name, carriers_hz[c], hits, frames);
+      if (hits < needed)
+        fail($sformatf(
+             "carrier at %0.1f Hz a peak in %0d of %0d frames, at least %0d needed",
+             carriers_hz[c],
+             hits,
+             frames,
+             needed
+             ));
+    end
+  endtask
+
   // Settings changed every frame or two, at the edge that starts the tick cycle, at
   // the edge that ends it, or between ticks, with tones coming and going
   function automatic scan_cfg_t random_settings();
@@ -685,6 +728,7 @@ module tb_cbd_scanner_model;
       "burst": case_burst();
       "cw": case_cw();
       "settings": case_settings();
+      "shoulder": case_shoulder();
       default: fail("unknown case");
     endcase
 
