@@ -97,10 +97,10 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``model-capacity-close``
      - 32 bursts at 4,800 baud starting within three frames through the whole model, on the seed of ``test-top-capacity-close`` and 20 more
      - one record per burst, no drop, no stray record
-   * - ``model-capacity-spread`` (known issue)
+   * - ``model-capacity-spread``
      - the same run with the starts spread over six frames, on the seed of ``test-top-capacity`` and 200 more
      - one record per burst, no drop, no stray record
-   * - ``model-capacity-two-frames`` (known issue)
+   * - ``model-capacity-two-frames``
      - 32 bursts at 4,800 baud 900 Hz apart from -13,842.4 Hz in four segments of 7,650 Hz (BPSK, QPSK, OQPSK and BPSK with payloads of 4, 2, 3 and 1 to 4 symbols), the first symbols between samples 650 and 906, 15 dB, no guard, on 201 seeds
      - one record per burst, no drop, no stray record
    * - ``model-adjacent``
@@ -109,9 +109,12 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``model-line-segment``
      - a 2,400-baud burst 1,000 Hz above a 4,800-baud segment, with free contexts and with all 32 busy, 10 seeds each
      - one record on the carrier, or exactly one detection and one drop more than without the burst
+   * - ``model-lone-bursts`` (known issue)
+     - one burst at a time through the whole model at a random frequency within 13 kHz of the band centre, with random start, timing and phase and a payload of 256 symbols, in four segments of its own mode and rate from -14.5 kHz to 14.5 kHz, every mode at 4,800 and 2,400 baud at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case (about 95 CPU seconds)
+     - exactly one detection and one record within 450 Hz of the carrier per burst, no drop. At 4,800 baud 51 of 6,000 runs give a second detection (25 of 1,000 for OQPSK at 25 dB), and every run at 2,400 baud passes
    * - ``scanner-neighbour``
-     - a carrier at Eb/N0 of 6 dB starting at L = 16, 900 Hz and 1,200 Hz from a tone 10 dB and 20 dB stronger that was on through learning
-     - a peak in at least C = 10 frames
+     - a carrier at Eb/N0 of 6 dB starting at L = 16, 900 Hz and 1,200 Hz from a tone 10 dB and 20 dB stronger that was on through learning (10 trials each), and the carrier segment of a BPSK burst starting at L = 16 together with QPSK carrier segments of twice its power 900 Hz below, above or on both sides, all at the same offset from their bin centres, swept from -0.5 to 0.5 bin in steps of 0.05 bin and at 0.14 bin either way, at Eb/N0 of 15 dB and 6 dB (100 trials each)
+     - a peak in at least C = 10 frames in every trial. The fewest are 13, 13 and 15 frames beside the tones and 11 beside the neighbours of twice the power
    * - ``curves`` (longer run)
      - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps over 400 bursts per point in the region of the target and 100 elsewhere, UW lock on 2,000 bursts per rate, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
      - loss at 1e-3, read where the curve falls through 1e-3 for the last time, within 1.0 dB (1.5 dB OQPSK) of theory, every point above theory plus that limit below 1e-3, at least 200 bursts per point from 1 dB below the theoretical 1e-3 point to 1 dB above the limit, no record with status OK and more than 10% of its bits wrong, UW lock of BPSK at 6 dB at the right place (timestamp within a quarter symbol, payload the right way round) in 99% of bursts, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop
@@ -135,7 +138,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - about one seed in 30 gives a peak (``make scanner-noise``)
    * - ``test-scanner-model``
      - FFT output, power, moving sums, floor, hot count, tests and tones bin by bin against the model
-     - single tones, band edge, noise, adjacent-bin tones, 32 carriers, modulated 4,800-baud burst, steady CW, settings changed at ticks
+     - single tones, band edge, noise, adjacent-bin tones, 32 carriers, modulated 4,800-baud burst, steady CW, settings changed at ticks, and a carrier 0.12 bin from its bin centre with a neighbour of twice its power 900 Hz below it, with its mirror above, each of which must be a peak in at least 14 of its 18 full-sum frames
    * - ``test-allocator``
      - 33rd burst, preamble lines, a burst on a busy context's line, 32 carriers, allocation enable mid-carrier, out of band, segment commit, release rule, expiry, full table, start clamp
      - every tone state and transition
@@ -241,9 +244,12 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-uw-limit-low``, ``test-top-no-qpsk-uw-limit-low``
      - ten rounds, each after a reset: ``SCAN_CFG`` 0x0404_3050, one BPSK segment over -14,400 to +14,400 Hz with a payload of 64, committed, ``CTRL`` 3, and ``UW_LIMIT`` at 0, a drawn value from 1 to L0 - 3, L0 - 2, L0 - 1 and L0, where L0 (120 at 4,800 baud, 90 at 2,400) is the index of a context's first symbol beat, five rounds at each rate; a carrier of 150 LSB at a drawn frequency within 12 kHz of the band centre from sample 900 to 4,500, over noise of 40 LSB rms per component, at 64 cycles per sample
      - the rule of ``architecture.rst`` (UW search) that a symbol at or above the limit, before lock and with no candidate held, ends the burst as NO_UW whether or not its timed flag is set: ``UW_LIMIT`` reads back, one detection and one model allocation at the segment's rate, no drop, exactly one record, NO_UW with 8 words, no symbols and a zero timestamp, within 150 Hz of the carrier, matched with the model, its last word before sample S0 + 288 sps (where the default limit would end the burst), ``CNT_REC_NOUW`` at one, and no assertion of the block. 3.3 million cycles, 19 s to 26 s wall with the compile, each build. As a test of ``make test`` it joins the coverage runs, where it passed in 147 s wall
-   * - ``test-top-capacity-two-frames`` (known issue)
+   * - ``test-top-capacity-two-frames``
      - noise of 40 LSB rms per component, ``SCAN_CFG`` with a learning period of 4 frames, ``GUARD`` 0, ``IRQ_MASK`` 0xF, four segments at 4,800 baud (-15,300 to -7,650 Hz BPSK with a payload of 4, -7,650 to 0 Hz QPSK with 2, 0 to 7,650 Hz OQPSK with 3, 7,650 to 15,300 Hz BPSK with 1 to 4, drawn), 32 bursts at Eb/N0 of 15 dB, carrier i at -13,842.4 + 900 i Hz in its segment's mode, the centre of its first symbol drawn from sample 650 to 906; 64 cycles per sample until ``BUSY`` shows more than four contexts, then 416, and the stream runs on until ``STATUS`` shows the pipeline idle and then for two frames, so every release reaches ``BUSY``
-     - 32 detections, no drop, one record per carrier by the nearest frequency and none OVERRUN, every record matched with the model, no context with two records and no context allocated twice by the model, detections equal records plus drops at the end. The payloads are short and the records overlap in frequency, so payload bits are not checked. The seed name is ``top_capacity_two_frames_1`` (``TB_SEED_capacity-two-frames`` in ``dv/tb.mk``). On it the BPSK carrier at 7,757.6 Hz (first symbol at sample 839.1) fails its lower shoulder test beside an OQPSK carrier of twice its power and is never confirmed, so the block and the model both count 31 detections and 31 records with no drop (``architecture.rst``, Allocator). 1.75 million cycles, 17 s to 24 s wall with the compile
+     - 32 detections, no drop, one record per carrier by the nearest frequency and none OVERRUN, every record matched with the model, no context with two records and no context allocated twice by the model, detections equal records plus drops at the end. The payloads are short and the records overlap in frequency, so payload bits are not checked. The seed name is ``top_capacity_two_frames_1`` (``TB_SEED_capacity-two-frames`` in ``dv/tb.mk``). On it the BPSK carrier at 7,757.6 Hz (first symbol at sample 839.1) lies 0.14 bin below its bin centre and three bins above an OQPSK carrier of twice its power, and is confirmed only through the far shoulder of the peak tests (``architecture.rst``, Peak tests). 1.75 million cycles, 17 s to 24 s wall with the compile
+   * - ``test-top-shoulder-neighbour``
+     - noise of 40 LSB rms per component, the reset values of the scanner settings and ``GUARD``, four segments with payloads of 64 (-14,400 to -9,486 Hz QPSK and -9,486 to -4,800 Hz BPSK at 2,400 baud, 4,800 to 9,486 Hz BPSK and 9,486 to 14,400 Hz OQPSK at 4,800 baud), and four bursts at Eb/N0 of 15 dB, all starting at sample 3,000 with no timing offset, at 64 cycles per sample: a BPSK burst at -9,036 Hz with a QPSK burst at -9,936 Hz, and a BPSK burst at 9,036 Hz with an OQPSK burst at 9,936 Hz (carrier phases 30, 200, 110 and 300 degrees). Each BPSK carrier lies 0.12 bin from the centre of bin -30 or +30 towards its neighbour, which has twice its carrier power, below it in the first pair and above it in the second. The stream runs on until ``STATUS`` shows the pipeline idle and then for two frames
+     - 4 detections, no drop, exactly one record per burst by the nearest frequency, each with the mode, rate and segment of its burst and none OVERRUN, no record more than 450 Hz from every carrier, every record matched with the model, detections equal records plus drops at the end. The carriers of a pair overlap, so payload bits are not checked. The seed name is ``top_shoulder_neighbour``. Both BPSK bursts are confirmed only through the far shoulder ``E`` of ``architecture.rst`` (Peak tests). With ``min(S[k-1], S[k-2])`` as the shoulder, in the block and the model alike, neither is, and the test fails with 2 detections and 2 records. 0.89 million cycles, 6 s to 9 s wall and 21 s to 24 s of CPU with the compile
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)

@@ -19,11 +19,9 @@ TB_TESTS += late-frames tone-full interrupts slip-record reset-tone-full tone-fu
 TB_TESTS += reset-overrun overrun
 TB_TESTS += write-tick
 TB_TESTS += uw-limit-low
+TB_TESTS += capacity-two-frames shoulder-neighbour
 
-# Thirty-two bursts within two frames: on the seed of make test the BPSK carrier at 7,757.6 Hz fails
-# its lower shoulder test beside an OQPSK carrier of twice its power, is seen in too few frames to
-# be confirmed and gets neither a record nor a drop, in the block and in the model alike.
-TB_KNOWN_ISSUES := capacity-two-frames
+TB_KNOWN_ISSUES :=
 
 # A test is named by its target; its seed name is the target with underscores, unless
 # TB_SEED_<target> picks another

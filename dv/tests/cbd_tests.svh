@@ -101,6 +101,7 @@ endtask
 `include "cbd_test_write_tick.svh"
 `include "cbd_test_capacity_two_frames.svh"
 `include "cbd_test_uw_limit_low.svh"
+`include "cbd_test_shoulder_neighbour.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -148,6 +149,7 @@ task automatic run_test(string name);
     "write_tick": fork test_write_tick(seed_name); join
     "capacity_two_frames": fork test_capacity_two_frames(seed_name); join
     "uw_limit_low": fork test_uw_limit_low(seed_name); join
+    "shoulder_neighbour": fork test_shoulder_neighbour(seed_name); join
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
