@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show (R1 to R10). A second reading of the plan against the requirements found four more (R11 to R14). Every case was fixed in the specification before or during unit design. Building and checking the units then showed further faults in the specification itself (D1 to D19), which were fixed the same way unless the table says otherwise. Later changes of the loops, frame sync, detection rules, clock gating and the UW search were reviewed in the same way before their RTL, each by one reviewer with only the requirements and the changed specification. Each row names the test or run that shows the case, and whether it is in the repository now.
+The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show (R1 to R10). A second reading of the plan against the requirements found four more (R11 to R14). Every case was fixed in the specification before or during unit design. Building and checking the units then showed further faults in the specification itself (D1 to D19), which were fixed the same way unless the table says otherwise. Later changes of the loops, frame sync, detection rules, peak tests, clock gating and the UW search were reviewed in the same way before their RTL, each by one reviewer with only the requirements and the changed specification. Each row names the test or run that shows the case, and whether it is in the repository now.
 
 Review of the plan
 ------------------
@@ -225,10 +225,10 @@ Faults found during design
      - ``test-top-tone-full-alloc``, ``test-scheduler`` (a backlogged burst whose finishing pulse comes with its last retire)
      - yes
    * - D19
-     - 32 bursts at 4,800 baud 900 Hz apart from -13,842.4 Hz in four segments (BPSK, QPSK, OQPSK, BPSK) at 15 dB, starting within two frames: the BPSK carrier at 7,757.6 Hz, three bins above an OQPSK carrier of twice its power, failed its lower shoulder test in many frames, was a peak in 6 frames and then 4 more in a new entry, and got neither a record nor a drop.
+     - 32 bursts at 4,800 baud 900 Hz apart from -13,842.4 Hz in four segments (BPSK, QPSK, OQPSK, BPSK) at 15 dB, starting within two frames: the BPSK carrier at 7,757.6 Hz, three bins above an OQPSK carrier of twice its power, failed its lower shoulder test in many frames, was a peak in 6 frames and then 4 more in a new entry, and got neither a record nor a drop. The OQPSK carrier's skirt filled the far shoulder bin as much as the carrier's own leakage filled the near one.
      - high
-     - Not fixed (known issue). Freeing pending tones up to five frames later, or keeping them to the end of the window once sighted a few times, saved few such carriers and let preamble lines be confirmed. A smaller beta saved the carrier but gave other bursts second detections.
-     - ``model-capacity-two-frames``, ``test-top-capacity-two-frames`` (both known issues)
+     - The far shoulder bin is reduced by 3/16 of the bin beyond it when that bin is a local maximum stronger than the candidate (``architecture.rst``, Peak tests), reviewed as H1 to H4 below. Freeing pending tones later and a smaller beta were tried first and broke other runs.
+     - ``model-capacity-two-frames``, ``test-top-capacity-two-frames``, ``test-top-shoulder-neighbour``, ``scanner-neighbour``
      - yes
 
 Review of the loop changes
@@ -345,10 +345,10 @@ Two detection rules were changed before their RTL: the scanner floor is learned 
      - ``model-line-segment``, ``test-allocator``
      - yes
    * - V2
-     - 32 bursts at 4,800 baud starting over six frames: in 9 of 201 model runs a carrier is seen in 9 frames and then hidden for good, so it gets neither a record nor a drop. Nine of the ten lost carriers are BPSK carriers beside a QPSK or OQPSK carrier of twice their power, as in D19.
+     - 32 bursts at 4,800 baud starting over six frames: in 9 of 201 model runs a carrier was seen in 9 frames and then hidden for good, so it got neither a record nor a drop. Nine of the ten lost carriers were BPSK carriers beside a QPSK or OQPSK carrier of twice their power, as in D19.
      - high
-     - Not fixed (known issue).
-     - ``model-capacity-spread`` (known issue)
+     - The far shoulder of D19. A carrier that a neighbour's preamble line hides after nine sightings is still lost, which the README lists.
+     - ``model-capacity-spread``
      - yes
    * - V3
      - A strong tone present while the floor is learned: the five-bin target raises the floor up to 3.5 bins away, and a burst starting 900 Hz away after learning is never detected.
@@ -697,6 +697,46 @@ With the timing set from the preamble, the preamble tail test of the UW search a
      - none
      - None needed.
      - ``test-frame-sync``
+     - yes
+
+Review of the far shoulder
+--------------------------
+
+The shoulder test was changed before its RTL so that a carrier 900 Hz from a neighbour of up to twice its power, on either side, is a peak in the frames of its preamble (D19). The reviewed version took an eighth of the bin three away off the far bin whenever that bin was stronger than the candidate. The reviewer had only the requirements and the changed specification, and worked the cases in a floating-point scanner and allocator of their own. Each finding was fixed in the specification before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - H1
+     - On the falling edge of a data spectrum, where a burst's preamble lines lie, the bin three away towards the centre of the spectrum is stronger than the candidate in most frames. A QPSK burst at 15 dB and -5,661 Hz gave at its lower line, in frame 45, S[k-1] to S[k+3] of 28,739, 56,131, 19,089, 26,717 and 85,076. The plain test fails (16 x 56,131 < 48 x 19,089), the eighth made the far bin 16,083 and the bin a peak, and the line's entry was confirmed on that tenth sighting, 2,420 Hz from the carrier. Lone 4,800-baud bursts at 15 dB gave 21, 20 and 37 second detections in 3,000 (QPSK, BPSK, OQPSK), against 14, 14 and 24 with the plain test.
+     - medium
+     - The far bin is reduced only when the bin three away is a local maximum (``S[b] >= S[a]`` and ``S[b] >= S[c]``), as a neighbouring carrier's peak bin is. In the model's own run of lone bursts the final rule gives 51 of 6,000 runs at 4,800 baud with a second detection, against 40 with the plain far bin, and the README lists the rest of the rise.
+     - ``model-lone-bursts`` (known issue)
+     - yes
+   * - H2
+     - With an eighth, a carrier on its bin centre beside neighbours of twice its power had a far bin equal to its near bin, a quarter of S[k], so S[k] was exactly 4 times its shoulder, 1.25 dB over beta. At 6 dB with such neighbours on both sides, 977 of 1,000 carriers were confirmed.
+     - medium
+     - The reduction is 3/16 of the bin three away, which gives at least 4.7 times at twice the power.
+     - ``scanner-neighbour``
+     - yes
+   * - H3
+     - Two tones 20 dB above a weak bin, at bins 39.55 and 46.45, gave S[40] to S[46] of 819.6, 40.84, 0.978, 1, 0.598, 45.42 and 842.5 times S[43]. Both far bins fell to 0, so bin 43 was a peak although S[42] was 0.978 S[43]. It gave 7 single sightings in 7,200 frames, against none with the plain test.
+     - low
+     - The reduced far bin is never below a quarter of its own value.
+     - ``scanner-neighbour`` (tones 20 dB up at bins 39.55 and 46.45: no peak at bins 41 to 45 in 40 trials of 196 frames, 3 without the quarter), ``test-scanner-model`` and ``shoulder_products_a`` (the shoulder products against the rule)
+     - yes
+   * - H4
+     - The note still gave the capacity figures and the comb's shoulder ratio of the plain test, used ``lo()`` without defining it, and said a neighbour puts at most a quarter of its peak-bin power into the bin beside it, which holds only for a neighbour offset away from the carrier (0.585 at 0.3 bin towards it).
+     - low
+     - Text rewritten and the capacity runs measured again.
+     - ``model-capacity-close``, ``-spread``, ``-two-frames``
      - yes
 
 Risk

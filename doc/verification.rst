@@ -113,8 +113,8 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - one burst at a time through the whole model at a random frequency within 13 kHz of the band centre, with random start, timing and phase and a payload of 256 symbols, in four segments of its own mode and rate from -14.5 kHz to 14.5 kHz, every mode at 4,800 and 2,400 baud at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case (about 95 CPU seconds)
      - exactly one detection and one record within 450 Hz of the carrier per burst, no drop. At 4,800 baud 51 of 6,000 runs give a second detection (25 of 1,000 for OQPSK at 25 dB), and every run at 2,400 baud passes
    * - ``scanner-neighbour``
-     - a carrier at Eb/N0 of 6 dB starting at L = 16, 900 Hz and 1,200 Hz from a tone 10 dB and 20 dB stronger that was on through learning (10 trials each), and the carrier segment of a BPSK burst starting at L = 16 together with QPSK carrier segments of twice its power 900 Hz below, above or on both sides, all at the same offset from their bin centres, swept from -0.5 to 0.5 bin in steps of 0.05 bin and at 0.14 bin either way, at Eb/N0 of 15 dB and 6 dB (100 trials each)
-     - a peak in at least C = 10 frames in every trial. The fewest are 13, 13 and 15 frames beside the tones and 11 beside the neighbours of twice the power
+     - a carrier at Eb/N0 of 6 dB starting at L = 16, 900 Hz and 1,200 Hz from a tone 10 dB and 20 dB stronger that was on through learning (10 trials each), and the carrier segment of a BPSK burst starting at L = 16 together with QPSK carrier segments of twice its power 900 Hz below, above or on both sides, all at the same offset from their bin centres, swept from -0.5 to 0.5 bin in steps of 0.05 bin and at 0.14 bin either way, at Eb/N0 of 15 dB and 6 dB (100 trials each), and two tones 20 dB above that carrier level at bins 39.55 and 46.45 from L = 16 (40 trials of 196 frames)
+     - a peak in at least C = 10 frames in every trial. The fewest are 13, 13 and 15 frames beside the tones and 11 beside the neighbours of twice the power. No peak at bins 41 to 45 between the two tones
    * - ``curves`` (longer run)
      - BER from 5 dB to 9 dB (9.5 dB for OQPSK) in 0.25 dB steps over 400 bursts per point in the region of the target and 100 elsewhere, UW lock on 2,000 bursts per rate, frequency error and phase variance on the model against SciPy's theory, every failed burst classified
      - loss at 1e-3, read where the curve falls through 1e-3 for the last time, within 1.0 dB (1.5 dB OQPSK) of theory, every point above theory plus that limit below 1e-3, at least 200 bursts per point from 1 dB below the theoretical 1e-3 point to 1 dB above the limit, no record with status OK and more than 10% of its bits wrong, UW lock of BPSK at 6 dB at the right place (timestamp within a quarter symbol, payload the right way round) in 99% of bursts, frequency variance within 2 times the bound, phase variance within 1.5 times the linear loop

@@ -21,6 +21,10 @@
 #ifndef PAIR_TRIALS
 #define PAIR_TRIALS 100
 #endif
+/* noise between two strong tones */
+#define BETWEEN_TRIALS 40
+#define BETWEEN_FRAMES 196
+
 #define BELOW 1
 #define ABOVE 2
 
@@ -86,6 +90,30 @@ static int run_pair(const char *seed, double offset_bins, int sides, double ebn0
   return seen;
 }
 
+/* NOISE BETWEEN TWO STRONG TONES */
+
+/* Tones 20 dB above the carrier level of the other cases, 3.45 bins either side of bin 43, start after
+   learning. Returns the peaks at bins 41 to 45, where only noise and the tones' leakage lie. */
+static int run_between(const char *seed) {
+  int chan = cbd_chan_new(seed, SIGMA), iq[512], peaks = 0;
+  double amp = SIGMA * sqrt(pow(10.0, 6.0 / 10.0) / 16.0) * 10.0;
+
+  cbd_chan_add_cw(chan, 300.0 * 39.55, amp, 128LL * LEARN_FRAMES, -1);
+  cbd_chan_add_cw(chan, 300.0 * 46.45, amp, 128LL * LEARN_FRAMES, -1);
+  cbd_model_scan_reset();
+  for (int frame = 0; frame < BETWEEN_FRAMES; frame++) {
+    for (int n = 0; n < 128; n++) {
+      iq[2 * n] = iq[2 * n + 256];
+      iq[2 * n + 1] = iq[2 * n + 257];
+    }
+    for (int n = frame == 0 ? 0 : 128; n < 256; n++) cbd_chan_next(chan, &iq[2 * n], &iq[2 * n + 1]);
+    cbd_model_scan_frame(iq, SCAN_CFG, FREEZE);
+    for (int bin = 41; bin <= 45; bin++) peaks += cbd_model_scan_bin(bin, CBD_BIN_PEAK) != 0;
+  }
+  cbd_chan_free(chan);
+  return peaks;
+}
+
 static const char *direction(int sides, double offset_bins) {
   if (offset_bins == 0.0) return "";
   if (sides == (BELOW | ABOVE)) return offset_bins > 0 ? " (up)" : " (down)";
@@ -145,6 +173,19 @@ int main(void) {
         cases++;
         failed += worst < CONFIRM;
       }
+
+  {
+    int peaks = 0;
+    for (int t = 0; t < BETWEEN_TRIALS; t++) {
+      snprintf(seed, sizeof seed, "scanner_neighbour_between_%d", t);
+      peaks += run_between(seed);
+    }
+    printf("  %s  tones 20 dB up at bins 39.55 and 46.45 from L = %d: %d peaks at bins 41 to 45 in %d trials of %d "
+           "frames\n",
+           peaks == 0 ? "PASS" : "FAIL", LEARN_FRAMES, peaks, BETWEEN_TRIALS, BETWEEN_FRAMES);
+    cases++;
+    failed += peaks != 0;
+  }
 
   printf("scanner beside a strong tone or a stronger neighbour: %d of %d cases failed\n", failed, cases);
   return failed != 0 || cbd_model_errors() != 0;
