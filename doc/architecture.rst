@@ -133,7 +133,7 @@ peaks per frame from frame 200 (20 long runs)        0.0014           0.0014    
 
 The steady state is not changed, and at its rate about one run in 30 still sees a peak in 18 frames. Such peaks are single sightings, which the allocator's confirmation rule absorbs.
 
-``make scanner-neighbour`` runs a carrier at Eb/N0 of 6 dB that starts at L = 16 beside a tone that was on from the start: 900 Hz from a bin-centred tone 10 dB and 20 dB stronger, and 1,200 Hz from a tone 20 dB stronger midway between bins, 10 trials each. The carrier's bin must be a peak in at least C = 10 frames. With the limit the fewest are 13, 13 and 15 frames, and with the plain five-bin target none.
+``make scanner-neighbour`` runs a carrier at Eb/N0 of 6 dB that starts at L = 16 beside a tone that was on from the start: 900 Hz from a bin-centred tone 10 dB and 20 dB stronger, and 1,200 Hz from a tone 20 dB stronger midway between bins, 10 trials each. It also runs the carrier segment of a BPSK burst beside QPSK carrier segments of twice its power 900 Hz below, above or on both sides, all at the same offset from their bin centres between -0.5 and 0.5 bin, at 15 dB and 6 dB, 100 trials each. The carrier's bin must be a peak in at least C = 10 frames. Beside the tones the fewest are 13, 13 and 15 frames with the limit, and none with the plain five-bin target. Beside the neighbours of twice the power the fewest are 11 frames, and with the plain far bin 43 of these 138 cases fail, worst with the carrier 0.1 to 0.15 bin off its bin centre towards a neighbour. Two tones 20 dB above that carrier, at bins 39.55 and 46.45, give no peak at bins 41 to 45 in 40 trials of 196 frames, which needs the floor of the far shoulder at a quarter of its bin.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -178,27 +178,29 @@ Each peak of frame f is handled in bin order:
 4. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
 5. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
-Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble of a burst shows lines at f +- Rs/2 for at most ``(32 sps + 640) / 128`` frames, 9 at 4,800 baud and 13 at 2,400 baud, so each C is one more than the longest line that can fall in the entry's segment. A 2,400-baud line lies 1,200 Hz from its carrier and can fall in a neighbouring 4,800-baud segment, which is why such entries near a 2,400-baud segment need 14. At 2,400 baud C is 16, which also leaves room for the RRC tails. A noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames. A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop. A real burst that starts near a busy context's preamble line is confirmed like any other.
+Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble of a burst shows lines at f +- Rs/2 for at most ``(32 sps + 640) / 128`` frames, 9 at 4,800 baud and 13 at 2,400 baud, so each C is one more than the longest line that can fall in the entry's segment. A 2,400-baud line lies 1,200 Hz from its carrier and can fall in a neighbouring 4,800-baud segment, which is why such entries near a 2,400-baud segment need 14. At 2,400 baud C is 16, which also leaves room for the RRC tails. A noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames, although a preamble line followed by the edge of the data spectrum still makes them up now and then (``model-lone-bursts``, below). A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop. A real burst that starts near a busy context's preamble line is confirmed like any other.
 
 C comes from the segments at the first sighting. A 4,800-baud carrier whose first, poorly placed tone falls in a 2,400-baud segment, or whose segment changes rate by a commit before its confirmation, needs 16 sightings, which a carrier hidden in some frames can miss.
 
 We count sightings rather than wait for a sighting C frames after the first, because in a crowded band the neighbours' preamble lines can hide a 4,800-baud carrier in the last frames before its preamble. With 32 bursts starting within three frames, one carrier of the seed of ``test-top-capacity-close`` was seen in 10 frames in a row and then never again, so a rule on ``f - first`` lost it. The limit of 24 frames on ``f - first`` bounds the backlog at allocation (see the cycle budget).
 
-``make model-capacity-close`` runs 32 bursts at 4,800 baud, 900 Hz or more apart, through the whole model and counts the runs in which every burst gets exactly one record, with no drop. The variables ``CAPACITY_SEEDS``, ``CAPACITY_SPREAD`` and ``CAPACITY_SEED`` set the number of further seeds, the frames over which the starts are spread and the seed name. ``make model-capacity-spread`` runs the same program with the starts over six frames on 201 seeds. ``make model-capacity-two-frames`` runs it on 201 seeds with carrier i at -13,842.4 + 900 i Hz, four segments of 7,650 Hz from -15,300 Hz (BPSK, QPSK, OQPSK and BPSK, with payloads of 4, 2, 3 and 1 to 4 symbols, the last drawn per run), the centre of every first symbol between samples 650 and 906, Eb/N0 of 15 dB, four learning frames and no guard. The earlier rules were measured with the same program on the model before each change.
+``make model-capacity-close`` runs 32 bursts at 4,800 baud, 900 Hz or more apart, through the whole model and counts the runs in which every burst gets exactly one record, with no drop. The variables ``CAPACITY_SEEDS``, ``CAPACITY_SPREAD``, ``CAPACITY_SEED`` and ``CAPACITY_LAYOUT`` set the number of further seeds, the frames over which the starts are spread, the seed name and the layout. The grid spreads the carriers evenly over +-14 kHz in four segments of BPSK, QPSK, OQPSK and BPSK at 10 dB. ``make model-capacity-spread`` runs the grid with the starts over six frames on 201 seeds. ``make model-capacity-two-frames`` runs the comb on 201 seeds: carrier i at -13,842.4 + 900 i Hz, four segments of 7,650 Hz from -15,300 Hz (BPSK, QPSK, OQPSK and BPSK, with payloads of 4, 2, 3 and 1 to 4 symbols, the last drawn per run), the centre of every first symbol between samples 650 and 906, Eb/N0 of 15 dB, four learning frames and no guard. In the comb the BPSK carriers beside the QPSK and OQPSK segments lie three bins from a carrier of twice their power, and the one at 7,757.6 Hz lies 0.14 bin below the centre of bin 26, so it is a peak only through the far shoulder of the peak tests.
 
-=================================================  =================  =================  ==================
-Starts spread over, seeds                          rule on f - first  n counted by peak  n counted by frame
-=================================================  =================  =================  ==================
-3 frames, ``top_capacity_close`` and 20 more       20 of 21           21 of 21           21 of 21
-3 frames, ``top_capacity_close`` and 200 more      199 of 201         201 of 201         201 of 201
-6 frames, ``top_capacity`` and 200 more            134 of 201         192 of 201         192 of 201
-=================================================  =================  =================  ==================
+=============================================================  =======================  ==========  ==========
+Layout, starts spread over, seeds                              runs passing             two         lost
+                                                                                        records
+=============================================================  =======================  ==========  ==========
+grid, 3 frames, ``top_capacity_close`` and 20 more             21 of 21                 0           0
+grid, 3 frames, ``top_capacity_close`` and 200 more            201 of 201               0           0
+grid, 6 frames, ``top_capacity`` and 200 more                  201 of 201               0           0
+comb, 2 frames, ``top_capacity_two_frames`` and 200 more       201 of 201               0           0
+grid, 2, 4 and 6 frames, ``capacity_grid_extra`` and 400 more  400, 400, 396 of 401     1, 1, 3     0, 0, 2
+comb, 2, 4 and 6 frames, ``capacity_comb_extra`` and 400 more  400, 401, 400 of 401     1, 0, 0     0, 0, 1
+=============================================================  =======================  ==========  ==========
 
-With starts over six frames the capacity target is missed in 9 of 201 runs, and ``model-capacity-spread`` is a known issue. In a failing run that we traced, one carrier was seen in nine frames, one short of C, before its neighbours' preamble lines hid it for good. Such a burst gets neither a record nor a drop. One of the nine failing runs lost two carriers. Nine of the ten lost carriers lie near 7,677 Hz or -7,677 Hz, where a BPSK carrier is the neighbour of a QPSK or OQPSK carrier in the next segment. At equal Eb/N0 that neighbour has twice the carrier power. With equal carrier powers almost every run passes.
+The columns count runs in which a burst got two records and runs in which a burst got none. The failing runs of the further seeds have two causes, traced on the model with the starts over six frames. In most, a burst's own entry ages out three frames after its carrier ends, and later its data spectrum, or the overlapping data spectra of two neighbours, gives a new entry ten sightings and a second context, whose record is mostly NO_UW. In the others a carrier seen in nine frames, one short of C, is then hidden by a neighbour's preamble line two bins away and gets neither a record nor a drop. Both are in the README's known issues.
 
-The comb of ``model-capacity-two-frames`` loses such a carrier far more often: 46 of 201 runs pass, and every failing run loses the BPSK carrier at 7,757.6 Hz and no other. That carrier lies 0.14 bin below the centre of bin 26 and three bins above an OQPSK carrier of twice its power, whose leakage fills bin 24. Its lower shoulder ratio ``S[k] / lo(k-1, k-2)`` stays near the default beta of 3, so it fails the shoulder test in many frames of its own carrier, before any preamble line, and in most runs it is a peak in fewer than 10 frames by frame 23. No confirmation rule that keeps C = 10 can then confirm it. With carriers of equal power, with the comb on the bin centres or with beta of 2.5 the comb passes in every run. A smaller beta also lets a burst's data spectrum or a preamble line give a second detection in the other capacity runs, ``model-line-segment`` and ``model-adjacent``, so the reset value of beta stays at 3.
-
-Freeing a PENDING entry later does not mend this. Up to ``f - last > 7`` it saves few of the failing comb runs, while ``model-line-segment`` confirms more preamble lines, and from ``f - last > 4`` on a neighbour's line can complete the entry of the lost carrier and be confirmed 300 Hz above it. Keeping an entry to the end of its window once it has a few sightings does the same and lets a dropped 2,400-baud burst count two drops. The ageing rule is therefore unchanged.
+``make model-lone-bursts`` runs one burst at a time through the whole model, at a random frequency within 13 kHz of the band centre, with random start, timing and phase and 256 payload symbols, in four segments of its own mode and rate. It covers every mode at both rates at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case, and every burst should give exactly one detection and one record. Every run at 2,400 baud passes. At 4,800 baud 51 of 6,000 runs give a second detection, worst OQPSK at 25 dB with 25 of 1,000, against 40 of 6,000 with the plain far bin. Almost every extra context lies 1,850 Hz to 2,700 Hz from its carrier, where a preamble line falls on the edge of the data spectrum, and its record is NO_UW. In three BPSK runs two extra contexts lie about 1,350 Hz to 1,650 Hz either side of the carrier, and in one of them both records have status OK. The run is a known issue.
 
 Bursts in adjacent bins
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -645,7 +647,7 @@ other units       0.07 mW     1.52 mW     the allocator's bank gates
 Every gate cell takes ``clk_i`` on its clock pin whether it is open or not, so the 702 gates draw about 0.7 mW of the empty band. Gating could still save the following, which is not built:
 
 - the scanner's FFT registers, which take every edge of the load and butterfly phases, gated by phase;
-- the replay store of the bin pass (``saved_q``, 500 flops), which is written only in the first slots but takes every edge of the phase;
+- the replay stores of the bin pass (``below_q`` and ``above_q``, 440 flops), which are written only in the first and last slots but take every edge of the phase;
 - the ring's flops on ``clk_i``, which run whether a sample arrives or not.
 
 The gates were placed with an earlier form of ``make power``, which mapped RTL activity onto the netlist by name and took the noise test as the empty band, so its figures are stress figures. With the unit domains alone the register file (6.5 mW, then on ``clk_i``) and the scanner (7.2 mW) drew nearly all of it. Gating every register bank took the load down by more than half, while the scanner kept 6.7 mW of the empty band (5.2 mW in its flops). In the noise test the engine runs for about half of the cycles, and all of its 2,421 flops took every edge of the engine clock for the whole frame, although the FFT (496 flops) and the bin pass (1,788 flops) work one after the other, for about 4,200 and 1,300 cycles. We therefore split the engine clock. The FFT and the bin pass each get a domain of their own (``fft`` and ``bins``), opened only in their own phase, and ``engine`` keeps the engine state, the frame registers and the FFT RAM. The split took the scanner's share of that figure from 6.7 to 3.5 mW.
