@@ -442,23 +442,23 @@ We measured the build and the runs on a shared machine with a load average of 30
 
 The whole of ``make coverage`` (build, 26 runs and the summary) took 19.5 minutes on the idle machine with ``-j8``, 106 CPU minutes in all, and every run passed with its records matched with the model. That was before the changes under "CI run time" below. The runs of the longest tests are listed first in ``COVERAGE_LONG_TESTS``, so that make starts them first.
 
-Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 91 such points (72 line points and 19 branch points), which hold about 215 source lines.
+Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 90 such points (71 line points and 19 branch points), which hold about 215 source lines.
 
-Over the 37 top-level tests of the default build, the run of ``.ci/run`` on a clean clone of commit 62bd3d1 gave 98.8% of lines (1,203 of 1,217) and 97.0% of branches (984 of 1,014), and hit all 40 cover points, with ``dv/coverage_unhit.tsv`` empty. ``cbd_regs`` (85.7% of branches) and ``cbd_ram_row`` (50%) are below 90%. An earlier run over 26 tests gave the figures below.
+Over the 39 top-level tests of the default build, ``make coverage`` on commit 585dc23 gave 99.1% of lines and 97.1% of branches, and hit all 40 cover points, with ``dv/coverage_unhit.tsv`` empty. The exclusion rules took 109 points. ``cbd_regs`` (85.7% of branches) and ``cbd_ram_row`` (50%) are below 90%, because the hold arm of a register bank behind its own clock gate runs only when the gate passes an edge without a write, as in the ``-open`` runs, which the coverage set does not hold.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Unit
+   * - File
      - Lines hit
      - Branches hit
    * - ``cbd_allocator.sv``
-     - 103 of 108 (95.4%)
-     - 91 of 96 (94.8%)
+     - 105 of 108 (97.2%)
+     - 93 of 96 (96.9%)
    * - ``cbd_back.sv``
-     - 61 of 63 (96.8%)
-     - 71 of 72 (98.6%)
+     - 83 of 83 (100.0%)
+     - 76 of 76 (100.0%)
    * - ``cbd_back_datapath.sv``
      - 19 of 19 (100.0%)
      - 2 of 2 (100.0%)
@@ -466,8 +466,8 @@ Over the 37 top-level tests of the default build, the run of ``.ci/run`` on a cl
      - 131 of 131 (100.0%)
      - 56 of 56 (100.0%)
    * - ``cbd_carrier_estimate.sv``
-     - 36 of 36 (100.0%)
-     - 24 of 24 (100.0%)
+     - 45 of 45 (100.0%)
+     - 38 of 38 (100.0%)
    * - ``cbd_clock_gate.sv``
      - 1 of 1 (100.0%)
      - 2 of 2 (100.0%)
@@ -476,16 +476,16 @@ Over the 37 top-level tests of the default build, the run of ``.ci/run`` on a cl
      - 10 of 10 (100.0%)
    * - ``cbd_divider.sv``
      - 10 of 10 (100.0%)
-     - 12 of 14 (85.7%)
+     - 14 of 14 (100.0%)
    * - ``cbd_esn0.sv``
-     - 35 of 38 (92.1%)
+     - 38 of 38 (100.0%)
      - 44 of 45 (97.8%)
    * - ``cbd_frame_sync.sv``
-     - 91 of 98 (92.9%)
-     - 78 of 83 (94.0%)
+     - 95 of 98 (96.9%)
+     - 80 of 83 (96.4%)
    * - ``cbd_front.sv``
      - 13 of 13 (100.0%)
-     - 31 of 32 (96.9%)
+     - 32 of 32 (100.0%)
    * - ``cbd_front_lane.sv``
      - 80 of 80 (100.0%)
      - 76 of 77 (98.7%)
@@ -512,16 +512,16 @@ Over the 37 top-level tests of the default build, the run of ``.ci/run`` on a cl
      - 20 of 20 (100.0%)
    * - ``cbd_scanner.sv``
      - 16 of 16 (100.0%)
-     - 38 of 42 (90.5%)
+     - 40 of 42 (95.2%)
    * - ``cbd_scanner_bins.sv``
-     - 18 of 18 (100.0%)
-     - 78 of 80 (97.5%)
+     - 36 of 36 (100.0%)
+     - 104 of 106 (98.1%)
    * - ``cbd_scanner_fft.sv``
      - 88 of 88 (100.0%)
      - 37 of 38 (97.4%)
    * - ``cbd_scheduler.sv``
      - 36 of 36 (100.0%)
-     - 40 of 48 (83.3%)
+     - 44 of 48 (91.7%)
    * - ``cbd_sram_1p.sv``
      - 2 of 2 (100.0%)
      - 4 of 4 (100.0%)
@@ -529,24 +529,18 @@ Over the 37 top-level tests of the default build, the run of ``.ci/run`` on a cl
      - 2 of 2 (100.0%)
      - 4 of 4 (100.0%)
    * - ``cbd_sync_correlator.sv``
-     - 72 of 72 (100.0%)
+     - 68 of 68 (100.0%)
      - 34 of 35 (97.1%)
    * - ``cbd_timing.sv``
      - 89 of 93 (95.7%)
      - 36 of 37 (97.3%)
    * - total
-     - 1170 of 1192 (98.2%)
-     - 952 of 996 (95.6%)
+     - 1,224 of 1,235 (99.1%)
+     - 1,010 of 1,040 (97.1%)
 
-Four units are below 90% of branches (``cbd_divider``, ``cbd_regs``, ``cbd_scheduler`` and ``cbd_ram_row``), and the totals are above it. 15 of the 40 cover points were not hit by these 26 tests. From their source lines alone, most missed branches are of three kinds:
+The two branches of ``cbd_scanner_bins`` that no test reaches are the idle wait for a start, which sees no edge, because the bin pass's clock opens only with the start (the ``-open`` runs pass through it), and a frame marker that waits on a full peak FIFO, which a test could reach by holding the allocator in its lookup step for about a frame and none does.
 
-- the hold arm of a register bank behind its own clock gate (``ctrl_q`` in ``cbd_regs`` is one), which runs only when the gate passes an edge without a write, for example with ``gate_test_en`` in the ``-open`` runs that the coverage set does not hold yet,
-- saturation limits of the timing loop in ``cbd_timing``,
-- rare events that no top-level test reaches, such as an abort and an OVERRUN record, a lapped ring read, an ignored detection and a full tone table, which are also the cover points not hit.
-
-These figures were taken before ``test-top-reset-overrun`` and ``test-top-overrun`` were added. A single coverage run of ``test-top-reset-overrun`` (``build/coverage/reset-overrun.dat``, 257 s of CPU) hits ``scheduler_abort_c``, ``front_abort_c``, ``front_void_job_c``, ``ring_lapped_read_c``, ``record_overrun_c`` and ``irq_overrun_c``, and the reset points. ``test-top-overrun`` is a known issue, so the coverage set leaves it out. In the coverage build it stops at the error limit of 200 on the block's assertion ``pipeline_closed_idle_a``. With the limit raised it runs to its end with 1,268 such errors and hits the same six points. In the coverage build the valid/ready hold assertions of the scheduler, front, back, frame sync and record unit also fail at the resets of ``test-top-reset-traffic`` (4 errors) and ``test-top-reset-overrun`` (10 errors), which the simulator runs of the same tests do not report. Such a run still exits with zero and counts as passed, because it stays below the error limit.
-
-The last quadrant rotation of ``cbd_esn0`` (lines 194 to 196) and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed as well and have not been reviewed against the RTL yet.
+The last quadrant rotation of ``cbd_esn0`` and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed and have not been reviewed against the RTL yet.
 
 ``test-top-random-start`` is left out, because Verilator draws random initial values for the testbench's variables as well as for the block's, and that is not the test. The builds without QPSK or Es/N0 and the runs on the SRAM macro models are not the default build and are not run here.
 

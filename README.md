@@ -2,7 +2,7 @@
 
 Centralia-BDM is a 32-context burst PSK demodulator for the regenerative UHF payload of a LEO data-collection satellite. It scans a 76.8 ksps complex band for carrier tones, assigns each new burst to a context, runs every busy context through one shared, time-multiplexed pipeline with per-context state in SRAM, and sends each burst out as a record of header words and 4-bit soft symbols. It demodulates BPSK, QPSK and OQPSK at 2,400 and 4,800 baud. The RTL is hand-written SystemVerilog for IHP SG13G2 with one 64 MHz clock.
 
-Version 1.0 is not released. Every feature of the requirements is built, and the model gives no record with status OK and a wrong payload at Eb/N0 of 6 dB and above in `curves-short`. What holds the release back is in the known issues: a carrier that stops where no pilot block follows, or a half-symbol jump of an OQPSK signal, still leaves an OK record with noise or wrong data after the event, and the netlist as written misses 64 MHz.
+Version 1.0 is not released. Every feature of the requirements is built, and the model gives no record with status OK and a wrong payload at Eb/N0 of 6 dB and above in `curves-short`. What holds the release back is in the known issues: a carrier that stops where no pilot block follows, or a half-symbol jump of an OQPSK signal, still leaves an OK record with noise or wrong data after the event, a lone 4,800-baud burst now and then gives a second detection, once in 6,000 model runs as two OK records of carriers that were never sent, and the netlist as written misses 64 MHz.
 
 ```
  s_axis -> sample ring (8192 x 24) -> band scanner -> peaks -> allocator -> init tokens
@@ -19,7 +19,7 @@ Version 1.0 is not released. Every feature of the requirements is built, and the
 ## Features
 
 - AXI4-Stream sample input (12-bit I and Q) with a 64-bit sample count, and an 8,192-sample ring in one SRAM macro.
-- 256-point FFT band scanner on one radix-2 butterfly with 300 Hz bins, 50% overlap, a four-frame moving sum, a per-bin noise floor with a bounded freeze, peak tests that hold 32 carriers of equal power 900 Hz apart, and three-point interpolation.
+- 256-point FFT band scanner on one radix-2 butterfly with 300 Hz bins, 50% overlap, a four-frame moving sum, a per-bin noise floor with a bounded freeze, peak tests that hold 32 carriers 900 Hz apart, each beside neighbours of up to twice its power, and three-point interpolation.
 - Allocator with a 48-entry tone table, confirmation of new tones over several frames, one drop per dropped burst, a four-entry band segment table with shadow and commit, and per-burst settings copied at allocation.
 - Shared pipeline of 64-sample jobs: DDS mixer, decimate-by-4, RRC matched filter, data-aided frequency and phase estimates, cubic Farrow interpolator, a timing and carrier phase set once from alternating-sign sums over the preamble, zero-crossing timing loop (first order until UW lock, second order after) and decision-directed carrier loop.
 - Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK) on the beats after the timing set, a magnitude test and a one-beat hold of the best candidate, Es/N0, mid-rise 4-bit soft values, pilot checks that end a burst as LOST on a slip or a loss, and a slip watch that ends a locked burst as LOST when its timing slides more than 3/8 symbol.
@@ -58,8 +58,10 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | clock | 64 MHz | 64 MHz (15.625 ns) in every timing figure below | `synth`, `pnr` |
-| top-level records against the model | every word | 49 top-level runs of `make test` pass with every record matched: 38 tests of the default build, 2 of them again with every clock gate forced open and 4 with the bank gates forced open, and 5 in the reduced builds. On the SRAM macro and gate cell models the modes tests and the capacity test passed, on the RTL before the scanner's engine clock was split | `test-top-*`, `test-macros` |
-| 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 434 samples (5.7 ms) | `test-top-capacity` |
+| top-level records against the model | every word | 51 top-level runs of `make test` pass with every record matched: 40 tests of the default build, 2 of them again with every clock gate forced open and 4 with the bank gates forced open, and 5 in the reduced builds. On the SRAM macro and gate cell models the modes tests and the capacity test passed, on the RTL before the scanner's engine clock was split | `test-top-*`, `test-macros` |
+| 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 538 samples (7.0 ms) | `test-top-capacity` |
+| 32 overlapping 4,800-baud bursts through the model, starts over six frames (grid) and within two frames on a 900 Hz comb of mixed modes at 15 dB | one record per burst, no drop | 201 of 201 runs each | `model-capacity-spread`, `model-capacity-two-frames` |
+| carrier 900 Hz from neighbours of twice its power, below, above or both, offset swept over the bin, 15 and 6 dB, 100 trials | a peak in C = 10 frames | at least 11 frames in every trial | `scanner-neighbour` |
 | BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.14 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.40 dB / 0.47 dB | `curves` |
 | BER loss at 1e-3 (last crossing), OQPSK 4,800 / 2,400 baud | 1.5 dB | 0.39 dB / 0.55 dB, every point above the crossing below 1e-3 | `curves` |
@@ -71,16 +73,16 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | false sync on noise only, per scanner frame | 0.1% | 0 of 20,000 frames at each rate | `false-sync` |
 | frequency-estimate variance over the Cramér-Rao bound at 6 dB, 4,800 / 2,400 baud | 2 | 1.82 / 1.92 | `curves` |
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
-| setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.07 ns by the synthesis tool's estimate of the layout, -2.76 ns in the netlist as written (159 endpoints, -93.8 ns in all) | `synth` |
-| cells, area and flops, whole block | none set | 221,955 cells, 7.88 mm2 (4.44 mm2 in 15 SRAM macros), 34,771 flops | `synth` |
-| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (261,455 cells, 3.76 mm2 of cells and 4.44 mm2 of macros in all), every unit on the current RTL | `pnr` |
-| setup and hold slack of the 9 laid-out units, slow and fast corner, every register clocked | 0, no unclocked register or unconstrained endpoint | worst setup +1.04 ns (ring, slow corner), worst hold +0.029 ns (scanner, fast corner), 0 unclocked registers and 0 unconstrained endpoints in each unit | `pnr` |
-| routed netlist of each unit equal to its RTL | proved | 9 of 9 proved (the back in 71 s, the others in 2 to 33 s) | `pnr`, `equivalence` |
+| setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.11 ns by the synthesis tool's estimate of the layout, -3.03 ns in the netlist as written (201 endpoints, -173.7 ns in all) | `synth` |
+| cells, area and flops, whole block | none set | 222,563 cells, 7.89 mm2 (4.44 mm2 in 15 SRAM macros), 34,787 flops | `synth` |
+| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (262,653 cells, 3.79 mm2 of cells and 4.44 mm2 of macros in all), every unit on the current RTL, and no flop of a unit netlist removed | `pnr` |
+| setup and hold slack of the 9 laid-out units, slow and fast corner, every register clocked | 0, no unclocked register or unconstrained endpoint | worst setup +1.04 ns (ring, slow corner), worst hold +0.022 ns (scanner, fast corner), 0 unclocked registers and 0 unconstrained endpoints in each unit | `pnr` |
+| routed netlist of each unit equal to its RTL | proved | 9 of 9 proved (the back in 99 s, the others in 1 to 46 s) | `pnr`, `equivalence` |
 | synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
-| empty band (capacity test, samples 1,024 to 2,943) over the 32-burst load (256 samples with 32 contexts busy), nominal sample rate, typical corner, netlist activity | 20% | 10.9% (1.72 of 15.75 mW), and 27.1% (4.26 mW) at about 64 cycles per sample in the noise test, a stress case not held to the limit | `power` |
+| empty band (capacity test, samples 1,024 to 2,943) over the 32-burst load (256 samples with 32 contexts busy), nominal sample rate, typical corner, netlist activity | 20% | 10.8% (1.72 of 15.90 mW), and 27.1% (4.30 mW) at about 64 cycles per sample in the noise test, a stress case not held to the limit | `power` |
 | pipeline domains enabled with no context busy, noise test | 0 | 0 cycles (scanner frame control and engine open about 55% of the cycles at the test's sample rate) | `test-top-noise` |
-| RTL lines and branches over the top-level tests | 90% each, every cover point hit | 98.8% of lines and 97.0% of branches over the 37 top-level tests of the default build, 89 points excluded with reasons and 91 that Verilator does not count left out, 40 of 40 cover points hit | `coverage` |
+| RTL lines and branches over the top-level tests | 90% each, every cover point hit | 99.1% of lines and 97.1% of branches over the 39 top-level tests of the default build, 109 points excluded with reasons and 90 that Verilator does not count left out, 40 of 40 cover points hit | `coverage` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
 | record unit proof, 4 contexts | proved | order, whole records, release and no loss, bounded to 24 cycles | `formal-record` |
 | allocator ownership proof, 4 contexts | proved | k-induction passes at depth 6 | `formal-allocator` |
@@ -89,7 +91,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | front stage, cycles per 64-sample job | about 672 | 642 | `test-front` |
 | back stage, cycles per loop job, 4,800 / 2,400 baud | 688 / 640 | 679 / 631, 681 / 633 before the timing set, 715 / 669 in a job that closes a timing window and 718 / 677 in the three frequency-estimate jobs | `test-back-4800`, `test-back-2400` |
 | frame sync, cycles per symbol step | about 78 (a 631-cycle job of 8 steps) | jobs of four symbols take 34 cycles on average and 119 at most | `test-frame-sync` |
-| scanner, cycles per frame | 8,192 at 64 cycles per sample with up to 4 demodulating contexts | 5,675 to 5,748 (6,562 with a stalled allocator) | `test-scanner-*` |
+| scanner, cycles per frame | 8,192 at 64 cycles per sample with up to 4 demodulating contexts | 5,689 to 5,764 (6,557 with a stalled allocator) | `test-scanner-*` |
 
 ## Known issues
 
@@ -98,23 +100,23 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - A jump of the received OQPSK signal by half a symbol leaves the loops on the other pairing without moving tau, so neither the slip watch nor a later UW test sees it, and a burst with a payload of 64 data symbols ends as OK with 50 and 63 of its 128 bits wrong (`model-decode-oqpsk-timing-step`, a known issue, at 4,800 and 2,400 baud). Only a pilot block after the jump ends such a burst. This also holds back the release.
 - Rule 1 of the pilot check (the off-grid and other-alignment correlations) caught no failure on the new acquisition: a trial model without it gave the same OQPSK BER runs of `curves`. It is still in the block, with the pilot threshold of `SYNC_THR` that only it uses, because removing it changes the register map. The trial of the hold, the OQPSK alignment 1 and the slip watch showed that each still catches records with a wrong payload at 4 dB and 5 dB, so those stay.
 - A UW setting that starts with the last preamble symbol matches in full one beat early and is taken there, so `decode-uw-one-beat-early-bpsk-4800` of `model-decode` ends as LOST at its first pilot block. The preamble tail test that turned this lock away is gone, so with a payload of 256 data symbols or fewer such a setting would give an OK record one symbol off.
-- In runs of `test-top-half-symbol` on other seed names, made by hand on the acquisition before the timing set, a detection about 2.2 kHz below an OQPSK 4,800-baud burst, one of its preamble lines, ended as an OK record of a carrier that was never sent. No make target repeats those runs, and they were not run again on the new acquisition.
-- The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`) check records against the model but neither their status nor their payload. Their 32 carriers overlap, so their locked records hold wrong payloads.
+- In runs of `test-top-half-symbol` on other seed names, made by hand on the acquisition before the timing set, a detection about 2.2 kHz below an OQPSK 4,800-baud burst, one of its preamble lines, ended as an OK record of a carrier that was never sent. No make target repeats those runs, and they were not run again on the new acquisition. `model-lone-bursts` measures second detections of the same kind on lone bursts.
+- The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`, `-capacity-two-frames`) and `test-top-shoulder-neighbour` check records against the model but not their payload, and only the last two check status, for OVERRUN alone. Their carriers overlap, so their locked records hold wrong payloads, and 22 of the 32 records of `test-top-capacity-two-frames` are NO_UW.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
-- A BPSK carrier three bins above a QPSK or OQPSK carrier at the same Eb/N0, which has twice its carrier power, fails its lower shoulder test in many frames. It is then a peak in fewer than C frames and gets neither a record nor a drop. With 32 bursts at 4,800 baud 900 Hz apart in four segments of mixed modes, starting within two frames at 15 dB, the carrier at 7,757.6 Hz is lost in 155 of 201 model runs (`model-capacity-two-frames`) and in `test-top-capacity-two-frames`, both known issues. With the starts over six frames 192 of 201 runs give one record per burst (`model-capacity-spread`), and 9 of the 10 lost carriers are such BPSK carriers. Freeing pending tones later does not mend it and lets preamble lines through, and a smaller beta in `SCAN_CFG` saves the carrier but gives other bursts second detections (`doc/architecture.rst`, Allocator).
+- A lone 4,800-baud burst gives a second detection in about one run in a hundred: 51 of 6,000 runs of `model-lone-bursts` (a known issue) at 15 dB and 25 dB, 25 of 1,000 for OQPSK at 25 dB, and none at 2,400 baud. Mostly a preamble line at the edge of the burst's data spectrum is sighted C times, and the extra record is NO_UW. The far shoulder of the peak tests raised the count from 40 of 6,000 (H1 in `doc/design_review.rst`). In one BPSK run at 15 dB, also with the plain far shoulder, two extra records about 1,340 Hz either side of the carrier have status OK. They are records of carriers that were never sent, which is data corruption and holds back the release.
+- With 32 bursts the same two faults remain on further seeds: a burst's data spectrum gives a second detection after its own entry has aged out, or a carrier seen in nine frames is then hidden by a neighbour's preamble line and gets neither a record nor a drop. `model-capacity-close` with 400 further seeds passes 400, 400 and 396 of 401 runs in the grid at starts within 2, 4 and 6 frames, and 400, 401 and 400 of 401 in the comb, with 6 runs of the 2,406 giving a burst two records and 3 losing one (`doc/architecture.rst`, Allocator).
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
 - At Eb/N0 of 20 dB a 4,800-baud burst's lower preamble line, followed by its UW and data spectrum, gave 10 sightings and a second detection in 3 of 10 filler sequences of `model-line-segment`. With free contexts that is a stray record with status NO_UW.
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
-- The netlist as written misses 64 MHz at the slow corner on 159 endpoints (`synth`): the back's shared multipliers (-2.76 ns on 72 endpoints; best -1.98 ns in five earlier attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products (-1.61 ns on 42, two attempts), the allocator's start sample after the 48-way entry selection (-0.16 ns on 43, one attempt) and the Es/N0 engine's square in the frame sync (-0.49 ns on 2). These figures move by up to 2 ns between runs in units that did not change. The tool's estimate of the layout meets the clock, and every unit met it after layout at both corners (`pnr`).
-- The routed units are proved equal to their RTL with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker. The scanner's layout drops 252 flops of its unit netlist that drive nothing (168 bits of `u_bins.saved_q` and 84 of `u_bins.window_q`), so these registers are in the RTL but not in the routed scanner.
+- The netlist as written misses 64 MHz at the slow corner on 201 endpoints (`synth`): the back's shared multipliers (-3.03 ns on 61 endpoints; best -1.98 ns in five earlier attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products (-1.89 ns on 68, two attempts, and -1.61 ns on 42 before the bin window was widened), the allocator's start sample after the 48-way entry selection (-0.99 ns on 64, one attempt) and the scheduler's borrow from the ring count (-0.85 ns on 8). These figures move by up to 2 ns between runs in units that did not change, and the frame sync's Es/N0 square (-0.49 ns on 2 in the previous run) meets the clock in this one. The tool's estimate of the layout meets the clock, and every unit met it after layout at both corners (`pnr`).
+- The routed units are proved equal to their RTL with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker.
 - Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
 - The frame sync and the scanner are synthesized for layout in the synthesis tool's provable mode. For the frame sync it costs about 16% in cells and 3.4 ns of setup slack at the slow corner, and a build without it has not been tried since the store fix. The scanner is smaller and faster in that mode. The mode does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672, and a job that closes a timing window before the set takes 715 at 4,800 baud (at most about six per burst). `test-top-capacity` still meets its catch-up target.
-- At about 64 cycles per sample, thirteen times the nominal sample rate, the empty band draws 27.1% of the 32-burst load (4.26 mW, `power`), with the scanner at 2.8 mW of it. The requirement is held at the nominal rate, where it is met, so this is reported as a stress figure. The gating that could still lower it (the scanner's FFT registers by phase, the replay store `saved_q` and the ring's flops on the free clock) is not built.
-- `make power` was run on the netlist of the RTL before the timing acquisition and the finishing-pulse fix. The back gained about 1,760 cells and 104 flops with the acquisition, which has not been measured in power.
+- At about 64 cycles per sample, thirteen times the nominal sample rate, the empty band draws 27.1% of the 32-burst load (4.30 mW, `power`), with the scanner at 2.85 mW of it. The requirement is held at the nominal rate, where it is met, so this is reported as a stress figure. The gating that could still lower it (the scanner's FFT registers by phase, the bin pass's replay stores and the ring's flops on the free clock) is not built.
 - Power is read from a zero-delay simulation of the netlist before layout, so glitches are missing, there are no parasitics, and the clock pins are given a 0.2 ns transition in place of a clock tree. The power runs dump with a functional model of the clock-gate cell, which `power-gate-model` matched pin for pin with the PDK's model over 21,530 cycles in which the scanner engine works, but in that window only 11 of the 702 gates pass a clock edge, so the pipeline gates are compared only while closed. The noise test's check of the closed domains is not run on the netlist.
-- The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one.
+- The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one. In each of the four builds the check also reports that its search for races at clocks, gates and asynchronous controls ran out of work, so that search is unfinished. `elab` fails only on latches, loops and undriven or multiply driven nets, and the unfinished search does not fail it.
 - Flop RAM rows are gated only in arrays of 4,096 bits or less, and the bank hold checks are compiled only in the runs with the gates forced open (`test-top-banks-open-*`). The proofs use a clock gate that passes every edge, so they cover the hold multiplexers but not the gate enables. The cover points of the gating in `cbd_top` are counted only in the coverage build.
 - The model does not skip late frames, so `test-top-late-frames` checks the late-frame count against a bound and the new learning period through `STATUS`, and then stops and starts the scanner on both sides before its burst. That burst is therefore detected on a floor learnt after the restart, not on the floor the block learnt by itself after the late frames, which no test compares with the model.
 - The allocator takes a frame's settings when it handles that frame's marker. That is the snapshot of the frame's tick only at or below the guaranteed scanner rate.
