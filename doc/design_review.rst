@@ -579,7 +579,7 @@ The FFT and the bin pass of the scanner got clock gates of their own inside the 
    * - S5
      - The empty band stays at 23.8% of the load, and gating the bin-pass registers to one edge in four saves only about 0.7 mW of the 0.81 mW needed.
      - high
-     - In the known issues. The FFT registers by phase, ``saved_q`` and the ring's free-running flops are the next candidates.
+     - In the known issues. The FFT registers by phase, the bin pass's replay store and the ring's free-running flops are the next candidates.
      - ``power``
      - yes
 
