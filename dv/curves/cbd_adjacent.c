@@ -3,19 +3,13 @@
 #include <stdlib.h>
 
 #include "cbd_channel.h"
+#include "cbd_curve_run.h"
 #include "cbd_model.h"
 #include "cbd_regs.h"
 
 #define START 3072 /* a frame start, so that the carrier phases given hold at every frame start */
 #define FIRST_HZ 3000.0 /* bin-centred */
 #define PAYLOAD 256
-
-enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
-
-static int read_reg(int addr) {
-  int error;
-  return cbd_model_apb_read(addr, &error);
-}
 
 /* TWO BURSTS IN ADJACENT BINS */
 

@@ -1,10 +1,10 @@
 #include <math.h>
-#include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 #include "cbd_channel.h"
+#include "cbd_curve_run.h"
 #include "cbd_model.h"
 #include "cbd_regs.h"
 
@@ -26,34 +26,6 @@
 #define COMB_EBN0 15.0
 #define COMB_SCAN_CFG 0x04043050u /* four learning frames, default thresholds */
 
-enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
-
-/* RANDOM STREAM */
-
-/* Splitmix64 seeded from the FNV-1a hash of a name, drawn in the same order as the top-level
-   test of the same name, so that both runs see the same bursts */
-static uint64_t state;
-
-static uint64_t next64(void) {
-  uint64_t z = state += 0x9E3779B97F4A7C15ull;
-  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-  return z ^ (z >> 31);
-}
-
-static unsigned range(unsigned high) { return (unsigned)((next64() >> 32) % ((uint64_t)high + 1)); }
-
-static double uniform(double low, double high) {
-  return low + (high - low) * (double)(next64() >> 11) / 9007199254740992.0;
-}
-
-static int tone_of_hz(double hz) { return (int)floor(hz * 256.0 / 300.0 + 0.5); }
-
-static int read_reg(int addr) {
-  int error;
-  return cbd_model_apb_read(addr, &error);
-}
-
 /* ONE RUN */
 
 typedef struct layout {
@@ -72,7 +44,8 @@ static int run(const char *seed, layout band, int verbose) {
   int slot[BURSTS], records_of[BURSTS] = {0}, stray = 0, overrun = 0, chan;
   long long end = 0;
 
-  state = (uint64_t)cbd_chan_hash(seed);
+  /* drawn in the same order as the top-level test of the same name, so both see the same bursts */
+  draw_seed(seed);
   chan = cbd_chan_new(seed, 40.0);
   cbd_model_reset(1, 1);
   if (band.comb) {

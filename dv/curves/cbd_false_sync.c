@@ -2,15 +2,9 @@
 #include <stdlib.h>
 
 #include "cbd_channel.h"
+#include "cbd_curve_run.h"
 #include "cbd_model.h"
 #include "cbd_regs.h"
-
-enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
-
-static int read_reg(int addr) {
-  int error;
-  return cbd_model_apb_read(addr, &error);
-}
 
 /* NOISE-ONLY RUN OF ONE RATE */
 

@@ -3,6 +3,7 @@
 #include <stdlib.h>
 
 #include "cbd_channel.h"
+#include "cbd_curve_run.h"
 #include "cbd_model.h"
 #include "cbd_regs.h"
 
@@ -15,15 +16,6 @@
 #define FILLER_HIGH_HZ -3000.0
 #define BURST_START (FILLER_START + 32 * FILLER_STEP + 1000)
 #define SEEDS 10
-
-enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
-
-static int tone_of_hz(double hz) { return (int)floor(hz * 256.0 / 300.0 + 0.5); }
-
-static int read_reg(int addr) {
-  int error;
-  return cbd_model_apb_read(addr, &error);
-}
 
 /* A 2,400-BAUD BURST NEXT TO A 4,800-BAUD SEGMENT */
 

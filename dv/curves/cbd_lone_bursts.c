@@ -1,9 +1,9 @@
 #include <math.h>
-#include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
 
 #include "cbd_channel.h"
+#include "cbd_curve_run.h"
 #include "cbd_model.h"
 #include "cbd_regs.h"
 
@@ -18,33 +18,6 @@
 #define DRAIN_LIMIT 40000 /* a stray context must have ended by then */
 #define SHOWN_FAILURES 5
 #define MAX_RECORDS 8
-
-enum { STATUS_OK, STATUS_LOST, STATUS_NO_UW, STATUS_OVERRUN };
-
-/* RANDOM STREAM */
-
-/* Splitmix64 seeded from the FNV-1a hash of the run's name */
-static uint64_t state;
-
-static uint64_t next64(void) {
-  uint64_t z = state += 0x9E3779B97F4A7C15ull;
-  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
-  return z ^ (z >> 31);
-}
-
-static unsigned range(unsigned high) { return (unsigned)((next64() >> 32) % ((uint64_t)high + 1)); }
-
-static double uniform(double low, double high) {
-  return low + (high - low) * (double)(next64() >> 11) / 9007199254740992.0;
-}
-
-static int tone_of_hz(double hz) { return (int)floor(hz * 256.0 / 300.0 + 0.5); }
-
-static int read_reg(int addr) {
-  int error;
-  return cbd_model_apb_read(addr, &error);
-}
 
 /* ONE BURST */
 
@@ -63,7 +36,7 @@ static outcome run(const char *seed, int mode, int rate, double ebn0_db) {
   long long start, end, n;
   double timing, phase;
 
-  state = (uint64_t)cbd_chan_hash(seed);
+  draw_seed(seed);
   chan = cbd_chan_new(seed, 40.0);
   cbd_model_reset(1, 1);
   for (int s = 0; s < 4; s++) {

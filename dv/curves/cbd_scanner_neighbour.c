@@ -28,6 +28,16 @@
 #define BELOW 1
 #define ABOVE 2
 
+/* Moves the frame on by 128 samples of the channel, or fills it for frame 0, and scans it */
+static void scan_frame(int chan, int *iq, int frame) {
+  for (int n = 0; n < 128; n++) {
+    iq[2 * n] = iq[2 * n + 256];
+    iq[2 * n + 1] = iq[2 * n + 257];
+  }
+  for (int n = frame == 0 ? 0 : 128; n < 256; n++) cbd_chan_next(chan, &iq[2 * n], &iq[2 * n + 1]);
+  cbd_model_scan_frame(iq, SCAN_CFG, FREEZE);
+}
+
 /* Frames in which the carrier's bin (or the bin next to it) is a peak, counted from frame LEARN_FRAMES */
 static int frames_seen(int chan, int bin) {
   int iq[512], seen = 0;
@@ -35,12 +45,7 @@ static int frames_seen(int chan, int bin) {
   cbd_model_scan_reset();
   for (int frame = 0; frame < LEARN_FRAMES + CARRIER_FRAMES + TAIL_FRAMES; frame++) {
     int found = 0;
-    for (int n = 0; n < 128; n++) {
-      iq[2 * n] = iq[2 * n + 256];
-      iq[2 * n + 1] = iq[2 * n + 257];
-    }
-    for (int n = frame == 0 ? 0 : 128; n < 256; n++) cbd_chan_next(chan, &iq[2 * n], &iq[2 * n + 1]);
-    cbd_model_scan_frame(iq, SCAN_CFG, FREEZE);
+    scan_frame(chan, iq, frame);
     for (int d = -1; d <= 1; d++) found |= cbd_model_scan_bin((bin + d + 256) % 256, CBD_BIN_PEAK) != 0;
     seen += frame >= LEARN_FRAMES && found;
   }
@@ -102,12 +107,7 @@ static int run_between(const char *seed) {
   cbd_chan_add_cw(chan, 300.0 * 46.45, amp, 128LL * LEARN_FRAMES, -1);
   cbd_model_scan_reset();
   for (int frame = 0; frame < BETWEEN_FRAMES; frame++) {
-    for (int n = 0; n < 128; n++) {
-      iq[2 * n] = iq[2 * n + 256];
-      iq[2 * n + 1] = iq[2 * n + 257];
-    }
-    for (int n = frame == 0 ? 0 : 128; n < 256; n++) cbd_chan_next(chan, &iq[2 * n], &iq[2 * n + 1]);
-    cbd_model_scan_frame(iq, SCAN_CFG, FREEZE);
+    scan_frame(chan, iq, frame);
     for (int bin = 41; bin <= 45; bin++) peaks += cbd_model_scan_bin(bin, CBD_BIN_PEAK) != 0;
   }
   cbd_chan_free(chan);

@@ -25,9 +25,10 @@ $(CURVES_OUT)/cbd_channel.o: dv/channel/cbd_channel.c dv/channel/cbd_channel.h
 	@mkdir -p $(@D)
 	$(CURVES_CC) $(CURVES_CFLAGS) -c -o $@ $<
 
-$(CURVES_DRIVER): dv/curves/cbd_curves.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
+# Every run program is one source file over the model and the channel
+$(CURVES_OUT)/cbd_%: dv/curves/cbd_%.c dv/curves/cbd_curve_run.h $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
 	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
+	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $(filter-out %.h,$^) -lm
 
 # RUNS
 
@@ -78,10 +79,6 @@ curves-short: $(CURVES_DRIVER)
 # False sync on noise only through the whole model: scanner, allocator and demodulation
 FALSE_SYNC := $(CURVES_OUT)/cbd_false_sync
 
-$(FALSE_SYNC): dv/curves/cbd_false_sync.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
-	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
-
 .PHONY: false-sync
 TESTS += false-sync
 false-sync: $(FALSE_SYNC)
@@ -94,10 +91,6 @@ CAPACITY_SEEDS ?= 20
 CAPACITY_SPREAD ?= 3
 CAPACITY_SEED ?= top_capacity_close
 CAPACITY_LAYOUT ?= grid
-
-$(CAPACITY_CLOSE): dv/curves/cbd_capacity_close.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
-	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
 
 .PHONY: model-capacity-close
 TESTS += model-capacity-close
@@ -121,10 +114,6 @@ model-capacity-two-frames: $(CAPACITY_CLOSE)
 # the architecture note
 ADJACENT := $(CURVES_OUT)/cbd_adjacent
 
-$(ADJACENT): dv/curves/cbd_adjacent.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
-	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
-
 .PHONY: model-adjacent
 TESTS += model-adjacent
 model-adjacent: $(ADJACENT)
@@ -134,20 +123,12 @@ model-adjacent: $(ADJACENT)
 # minute, outside make test)
 SCANNER_NOISE := $(CURVES_OUT)/cbd_scanner_noise
 
-$(SCANNER_NOISE): dv/curves/cbd_scanner_noise.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
-	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
-
 .PHONY: scanner-noise
 scanner-noise: $(SCANNER_NOISE)
 	$(SCANNER_NOISE) 4000 20 | tee $(CURVES_OUT)/scanner-noise.txt
 
 # New carrier beside a tone that was on through learning, on the model
 SCANNER_NEIGHBOUR := $(CURVES_OUT)/cbd_scanner_neighbour
-
-$(SCANNER_NEIGHBOUR): dv/curves/cbd_scanner_neighbour.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
-	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -o $@ $^ -lm
 
 .PHONY: scanner-neighbour
 TESTS += scanner-neighbour
@@ -156,10 +137,6 @@ scanner-neighbour: $(SCANNER_NEIGHBOUR)
 
 # A 2,400-baud burst whose lower preamble line falls in a 4,800-baud segment, on the model
 LINE_SEGMENT := $(CURVES_OUT)/cbd_line_segment
-
-$(LINE_SEGMENT): dv/curves/cbd_line_segment.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
-	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
 
 .PHONY: model-line-segment
 TESTS += model-line-segment
@@ -170,10 +147,6 @@ model-line-segment: $(LINE_SEGMENT)
 # per case (about 95 CPU seconds)
 LONE_BURSTS := $(CURVES_OUT)/cbd_lone_bursts
 LONE_BURST_RUNS ?= 1000
-
-$(LONE_BURSTS): dv/curves/cbd_lone_bursts.c $(CURVES_MODEL) $(CURVES_OUT)/cbd_channel.o
-	@mkdir -p $(@D)
-	$(CURVES_CC) $(CURVES_CFLAGS) -Idv/model -Idv/channel -Iinclude -o $@ $^ -lm
 
 # A lone 4,800-baud burst's data spectrum or preamble lines give a second detection in about one run
 # in a hundred
