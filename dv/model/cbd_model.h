@@ -32,7 +32,8 @@ enum {
   CBD_ALLOC_IGNORED,     /* merged, confirmed while disabled or out of band */
   CBD_ALLOC_NEW,         /* new PENDING entry */
   CBD_ALLOC_NEW_IGNORED, /* new IGNORED entry */
-  CBD_ALLOC_TONE_FULL
+  CBD_ALLOC_TONE_FULL,
+  CBD_ALLOC_SCREENED     /* under a busy context's tone, takes no further part */
 };
 
 /* TONE TABLE ENTRY FIELDS AND STATES */

@@ -9,12 +9,21 @@
 #define CONFIRM_NEAR_2400 14 /* 4,800-baud entry that can be a 2,400-baud preamble line */
 #define CONFIRM_WINDOW 24
 #define LINE_REACH 1024 /* 1,200 Hz, half the 2,400-baud symbol rate */
+#define SCREEN_4800 3072 /* 3,600 Hz, three quarters of the symbol rate */
+#define SCREEN_2400 1536
+#define SCREEN_SHIFT 2 /* a peak below a quarter of a busy context's S is screened */
 #define BACKLOG 7424
 
 typedef struct tone_entry {
   int state, tone, rate, ctx, confirm_after, seen; /* seen: frames with a sighting */
   long long first, last, start, power;
 } tone_entry;
+
+/* What the allocator keeps of a context's entry at its confirmation */
+typedef struct busy_tone {
+  int tone, rate;
+  long long power;
+} busy_tone;
 
 typedef struct token {
   long long frame, start;
@@ -25,6 +34,7 @@ typedef struct token {
 
 static struct {
   tone_entry table[CBD_TONES];
+  busy_tone screen[CBD_CONTEXTS];
   unsigned busy;
   int ctx_of_release[CBD_CONTEXTS];
   long long stamp_of_release[CBD_CONTEXTS];
@@ -153,10 +163,25 @@ static int confirm(tone_entry *entry, long long frame) {
   entry->state = CBD_TONE_TRACKED;
   entry->ctx = ctx;
   alloc.busy |= 1u << ctx;
+  alloc.screen[ctx].tone = entry->tone;
+  alloc.screen[ctx].rate = entry->rate;
+  alloc.screen[ctx].power = entry->power;
   if (start < earliest) start = earliest;
   if (start < 0) start = 0;
   issue(frame, ctx, start, entry->tone, segment);
   return CBD_ALLOC_ALLOCATED;
+}
+
+/* A busy context's own preamble lines and data spectrum lie within three quarters of its symbol rate
+   and well below its S */
+static int screened(int tone, long long power) {
+  for (int ctx = 0; ctx < CBD_CONTEXTS; ctx++) {
+    const busy_tone *busy = &alloc.screen[ctx];
+    int reach = busy->rate ? SCREEN_4800 : SCREEN_2400;
+    if (((alloc.busy >> ctx) & 1) && llabs((long long)tone - busy->tone) <= reach && (power << SCREEN_SHIFT) < busy->power)
+      return 1;
+  }
+  return 0;
 }
 
 static int peak(long long frame, int tone, long long power) {
@@ -170,6 +195,8 @@ static int peak(long long frame, int tone, long long power) {
     cbd_count(CNT_OOB, 1);
     return CBD_ALLOC_OUT_OF_BAND;
   }
+
+  if (screened(tone, power)) return CBD_ALLOC_SCREENED;
 
   /* merge */
   for (int e = 0; e < CBD_TONES; e++) {
