@@ -154,3 +154,15 @@ LONE_BURST_RUNS ?= 1000
 KNOWN_ISSUES += model-lone-bursts
 model-lone-bursts: $(LONE_BURSTS)
 	$(LONE_BURSTS) $(LONE_BURST_RUNS) | tee $(CURVES_OUT)/model-lone-bursts.txt
+
+# A second burst on the upper or lower preamble line of a short first one, starting from six frames
+# before the line to eight after it, in every mode and rate (about 25 CPU seconds)
+BUSY_LINE := $(CURVES_OUT)/cbd_busy_line
+
+# The first burst's lines and data spectrum give extra detections. The second burst also ends as
+# NO_UW in about one run in ten at 4,800 baud, and its carrier in the first burst's band spoils the
+# first burst's record in most runs.
+.PHONY: model-busy-line
+KNOWN_ISSUES += model-busy-line
+model-busy-line: $(BUSY_LINE)
+	$(BUSY_LINE) | tee $(CURVES_OUT)/model-busy-line.txt
