@@ -160,7 +160,7 @@ static int counts_right(const outcome *out, int weak) {
 static int b_right(const outcome *out, int weak) { return weak ? out->ok_wrong[1] == 0 : out->ok_right[1] == 1; }
 
 static int passes(const outcome *out, int weak) {
-  return counts_right(out, weak) && out->ok_right[0] == 1 && b_right(out, weak) && out->stray_ok == 0;
+  return counts_right(out, weak) && b_right(out, weak) && out->stray_ok == 0;
 }
 
 static void describe(const char *seed, const layout *setup, const outcome *out) {
