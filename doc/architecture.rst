@@ -108,7 +108,7 @@ The far shoulder ``E(a, b, c)`` is ``S[a]``, unless bin b is a local maximum str
 
 A shoulder is the lower of a near and a far bin, because a windowed carrier midway between two bins fills both of its nearest bins. A carrier 900 Hz (three bins) from a stronger neighbour finds the neighbour's skirt in its far bin while its own leakage fills the near bin. With a neighbour of twice its power and about the same offset from its bin centre, both bins hold about a third of S[k], and a test on ``min(S[k-1], S[k-2])`` fails in many frames of the carrier. The far bin is therefore reduced by 3/16 of the neighbour's bin, which holds most of the skirt, but only when that bin is a local maximum above S[k], as a carrier's peak bin is, and never below a quarter of its own value, so that a bin between two strong tones keeps a shoulder. For the Hann window and exact 900 Hz spacing, a carrier beside neighbours of up to twice its power, on one side or both, has S[k] at least 4 times its shoulder at every offset (4.7 with neighbours of exactly twice its power), against 2.9 with the plain far bin. The carrier's own leakage into the bin three away is below 0.1% of S[k], so a lone carrier is tested as before.
 
-A noise bin is changed only in frames in which the bin three away is a local maximum stronger than it, which leaves the noise peak rate as it was (``scanner-noise``). On the falling edge of a data spectrum, where a burst's preamble lines also lie, the bin three away towards the centre of the spectrum is often such a maximum, so these bins pass somewhat more often than with the plain far bin. Modulated data fluctuates like noise from frame to frame and can pass these tests now and then. The allocator's confirmation rule absorbs most of these peaks, but not all (see ``model-lone-bursts`` under Allocator).
+A noise bin is changed only in frames in which the bin three away is a local maximum stronger than it, which leaves the noise peak rate as it was (``scanner-noise``). On the falling edge of a data spectrum, where a burst's preamble lines also lie, the bin three away towards the centre of the spectrum is often such a maximum, so these bins pass somewhat more often than with the plain far bin. Modulated data fluctuates like noise from frame to frame and can pass these tests now and then. The allocator's screen keeps such peaks of a busy context's own burst out of the tone table (see Allocator).
 
 Floor freeze and update
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -158,6 +158,8 @@ IGNORED     tone seen first while allocation was disabled, or confirmed while di
 
 When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took at least one peak while pending, 5 bits, saturating at 31), its C, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
 
+Each context also has a screen, loaded when the context is assigned and held until its release is applied: the tone and S of the entry it was assigned for (the values after the confirming peak) and the rate of its segment. The screen's reach R is 3,072 (3,600 Hz, three quarters of the symbol rate) for a 4,800-baud context and 1,536 (1,800 Hz) for a 2,400-baud context.
+
 Frame marker
 ~~~~~~~~~~~~
 
@@ -174,11 +176,16 @@ Each peak of frame f is handled in bin order:
 
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
-3. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments if the entry has taken no earlier peak in frame f, and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
-4. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
-5. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
+3. Screen: the peak is dropped when any busy context c has ``|tone - tone_c| <= R_c`` (the difference of the signed tones, without wrap) and ``4 S < S_c``. A screened peak merges with no entry, gives no sighting, refreshes no last sighting and starts no entry. No counter but the peak counter counts it.
+4. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments if the entry has taken no earlier peak in frame f, and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
+5. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, screen loaded, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
+6. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
-Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble of a burst shows lines at f +- Rs/2 for at most ``(32 sps + 640) / 128`` frames, 9 at 4,800 baud and 13 at 2,400 baud, so each C is one more than the longest line that can fall in the entry's segment. A 2,400-baud line lies 1,200 Hz from its carrier and can fall in a neighbouring 4,800-baud segment, which is why such entries near a 2,400-baud segment need 14. At 2,400 baud C is 16, which also leaves room for the RRC tails. A noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames, although a preamble line followed by the edge of the data spectrum still makes them up now and then (``model-lone-bursts``, below). A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop. A real burst that starts near a busy context's preamble line is confirmed like any other.
+Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble of a burst shows lines at f +- Rs/2 for at most ``(32 sps + 640) / 128`` frames, 9 at 4,800 baud and 13 at 2,400 baud, so each C is one more than the longest line that can fall in the entry's segment. A 2,400-baud line lies 1,200 Hz from its carrier and can fall in a neighbouring 4,800-baud segment, which is why such entries near a 2,400-baud segment need 14. At 2,400 baud C is 16, which also leaves room for the RRC tails. A noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames. A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop.
+
+The count alone did not keep a burst's own spectrum out. Right after the preamble, the bins beside a line hold the falling edge of the burst's data spectrum, which passes the peak tests now and then, so one to three edge peaks could complete the line's entry. After a burst's own entry had aged out, its data spectrum could also be sighted C times on its own. Such a context demodulates the burst about Rs/2 off, and some position in the payload can pass the UW test, so a record of a carrier never sent could end OK. The screen keeps these peaks out of the table. A burst's preamble lines and data spectrum lie within 0.675 Rs of its carrier, and each of their peaks holds a small part of its power, because a 32-symbol line shows in a four-frame sum for only a few frames and a data spectrum spreads over about 22 bins. On the model without the screen, the sightings of the extra entries of single bursts lay at a median of 0.11 (lines) to 0.22 (data spectrum) of the carrier's S, and at most 0.52. The sightings of real carriers before their confirmation in the capacity runs never fell below 0.348 of the S of a busy context within reach (0.39 in the comb, where a BPSK carrier lies beside carriers of twice its power). A threshold of a half would have cut 8% to 13% of those sightings, and one of an eighth let 10 of 54 extra entries keep C sightings.
+
+A burst that starts within reach of a busy context with less than a quarter of that context's S is screened until the release. Its carrier then lies in the band of the busy burst while that burst is on. A real burst at the power of the busy one or above, on its preamble line, gets a context of its own (``model-busy-line``, below). The screen ends with the release, so a context that ends before its burst does (a NO_UW record at the UW limit, or a LOST record) leaves the rest of the burst's spectrum unscreened, and a dropped burst has no screen.
 
 C comes from the segments at the first sighting. A 4,800-baud carrier whose first, poorly placed tone falls in a 2,400-baud segment, or whose segment changes rate by a commit before its confirmation, needs 16 sightings, which a carrier hidden in some frames can miss.
 

@@ -164,7 +164,7 @@ static int confirm(tone_entry *entry, long long frame) {
   entry->ctx = ctx;
   alloc.busy |= 1u << ctx;
   alloc.screen[ctx].tone = entry->tone;
-  alloc.screen[ctx].rate = entry->rate;
+  alloc.screen[ctx].rate = (alloc.settings.active[segment][2] >> 3) & 1;
   alloc.screen[ctx].power = entry->power;
   if (start < earliest) start = earliest;
   if (start < 0) start = 0;
