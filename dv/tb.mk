@@ -21,11 +21,19 @@ TB_TESTS += write-tick
 TB_TESTS += uw-limit-low
 TB_TESTS += capacity-two-frames shoulder-neighbour
 
-TB_KNOWN_ISSUES :=
+# A lone OQPSK burst must give one detection and one OK record with its payload
+TB_KNOWN_ISSUES := lone-line
+# Two BPSK bursts, the second on the upper line of the first, must give one detection and one
+# OK record each
+TB_KNOWN_ISSUES += busy-line
 
 # A test is named by its target; its seed name is the target with underscores, unless
 # TB_SEED_<target> picks another
 TB_SEED_capacity-two-frames := top_capacity_two_frames_1
+# On these names a lower preamble line is confirmed in frame 34, on one of 151 names tried for
+# lone-line and one of 41 for busy-line
+TB_SEED_lone-line := top_lone_line_13
+TB_SEED_busy-line := top_busy_line_27
 tb_seed = $(or $(TB_SEED_$(1)),top_$(subst -,_,$(1)))
 
 define tb_test_rule

@@ -102,6 +102,7 @@ endtask
 `include "cbd_test_capacity_two_frames.svh"
 `include "cbd_test_uw_limit_low.svh"
 `include "cbd_test_shoulder_neighbour.svh"
+`include "cbd_test_preamble_line.svh"
 
 task automatic run_test(string name);
   string seed_name = name;
@@ -150,6 +151,8 @@ task automatic run_test(string name);
     "capacity_two_frames": fork test_capacity_two_frames(seed_name); join
     "uw_limit_low": fork test_uw_limit_low(seed_name); join
     "shoulder_neighbour": fork test_shoulder_neighbour(seed_name); join
+    "lone_line": fork test_lone_line(seed_name); join
+    "busy_line": fork test_busy_line(seed_name); join
     default: $fatal(1, "tb_cbd_top: unknown test %s", name);
   endcase
 endtask
