@@ -103,8 +103,9 @@ function automatic void check_line_payload(int b, string name);
                        found));
 endfunction
 
-// Detection and record counts at the end of a line case
-task automatic check_line_counts(int unsigned expected);
+// Detection and record counts at the end of a line case. With expected_ok below zero, CNT_REC_OK
+// must equal the OK records seen.
+task automatic check_line_counts(int unsigned expected, int expected_ok);
   logic [31:0] detections;
   logic [31:0] drops;
   logic [31:0] ok_records;
@@ -120,8 +121,9 @@ task automatic check_line_counts(int unsigned expected);
   if (detections != expected)
     tb_error($sformatf("CNT_DETECT is %0d, expected %0d", detections, expected));
   if (drops != 0) tb_error($sformatf("CNT_DROP is %0d, expected 0", drops));
-  if (ok_records != expected)
-    tb_error($sformatf("CNT_REC_OK is %0d, expected %0d", ok_records, expected));
+  if (expected_ok < 0) expected_ok = count_status(RecordOk);
+  if (ok_records != expected_ok)
+    tb_error($sformatf("CNT_REC_OK is %0d, expected %0d", ok_records, expected_ok));
   if (dut_records.size() != expected)
     tb_error($sformatf("%0d records, expected %0d", dut_records.size(), expected));
   if (records_matched != dut_records.size())
@@ -159,7 +161,7 @@ task automatic test_lone_line(string seed_name);
                          hz_of_word(dut_records[r].frequency()) - FrequencyHz,
                          dut_records[r].describe()));
   check_line_payload(burst[0], "the burst");
-  check_line_counts(1);
+  check_line_counts(1, 1);
 endtask
 
 // A BPSK burst B on the upper line of an earlier BPSK burst A, whose lower line lies beside the
@@ -204,11 +206,12 @@ task automatic test_busy_line(string seed_name);
       tb_error($sformatf("record %0d of %s is in segment %0d: %s", r, name[k],
                          dut_records[r].segment(), dut_records[r].describe()));
   end
-  for (int k = 0; k < 2; k++) begin
+  for (int k = 0; k < 2; k++)
     if (record_count[k] != 1)
       tb_error($sformatf("%s at %.1f Hz has %0d records", name[k], frequency[k],
                          record_count[k]));
-    check_line_payload(burst[k], name[k]);
-  end
-  check_line_counts(2);
+
+  // B's carrier lies in A's band during A's UW and data, so A's record may hold any status
+  check_line_payload(burst[1], name[1]);
+  check_line_counts(2, -1);
 endtask
