@@ -1,8 +1,30 @@
 TESTS += test-allocator
 
 ALLOCATOR_FILES = dv/unit/allocator/files.f
+ALLOCATOR_TESTS := thirty_two_tones drop_thirty_third preamble_lines confirm_window \
+	two_peaks_a_frame near_slow_segment enable_mid_carrier out_of_band merge_rule \
+	strongest_sighting busy_line segment_commit late_peaks release_rule release_with_marker expiry \
+	tone_full start_sample frame_wrap
+
+# The screen of a busy context, and the random run, in which the screen holds back some peaks. The
+# allocator RTL has no screen yet, and every test here but screen_dropped fails on it.
+KNOWN_ISSUES += test-allocator-screen
+ALLOCATOR_SCREEN_TESTS := screen_reach_4800 screen_reach_2400 screen_power screen_wide \
+	screen_entries screen_same_frame screen_release screen_two_contexts screen_mixed_rates \
+	screen_rate_commit screen_line_burst screen_counters screen_dropped random
+
+allocator_comma := ,
+allocator_space := $(subst ,, )
+allocator_list = $(subst $(allocator_space),$(allocator_comma),$(strip $(1)))
+
+.PHONY: test-allocator test-allocator-screen
 
 test-allocator:
 	mkdir -p $(BUILD)/allocator
-	$(SIM_RUN) -f $(ALLOCATOR_FILES) --top tb_cbd_allocator 2>&1 | tee $(BUILD)/allocator/test.log
+	$(SIM_RUN) -f $(ALLOCATOR_FILES) --top tb_cbd_allocator \
+		+TESTS=$(call allocator_list,$(ALLOCATOR_TESTS)) 2>&1 | tee $(BUILD)/allocator/test.log
 
+test-allocator-screen:
+	mkdir -p $(BUILD)/allocator
+	$(SIM_RUN) -f $(ALLOCATOR_FILES) --top tb_cbd_allocator \
+		+TESTS=$(call allocator_list,$(ALLOCATOR_SCREEN_TESTS)) 2>&1 | tee $(BUILD)/allocator/screen.log

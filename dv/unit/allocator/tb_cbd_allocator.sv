@@ -19,6 +19,8 @@ module tb_cbd_allocator;
   localparam int LineReach = 1024;  // 1,200 Hz
   localparam int ConfirmWindow = 24;  // frames from the first sighting
   localparam int SightingMax = 31;
+  localparam int ScreenReach4800 = 3072;  // 3,600 Hz
+  localparam int ScreenReach2400 = 1536;
 
   // SETTINGS AS SOFTWARE WROTE THEM
 
@@ -88,6 +90,10 @@ module tb_cbd_allocator;
     longint    estimate     [ NumEntries];
     int        rate         [ NumEntries];
     bit        busy         [NumContexts];
+    int        screen_tone  [NumContexts];
+    longint    screen_power [NumContexts];
+    int        screen_rate  [NumContexts];
+    int        screened_peaks;  // not a counter of the block
     int        release_ctx  [          $];
     longint    release_stamp[          $];
     settings_s now;
@@ -99,6 +105,7 @@ module tb_cbd_allocator;
     function void reset(longint base);
       foreach (state[e]) state[e] = Free;
       foreach (busy[c]) busy[c] = 1'b0;
+      screened_peaks = 0;
       release_ctx.delete();
       release_stamp.delete();
       tokens.delete();
@@ -116,6 +123,19 @@ module tb_cbd_allocator;
         end
       end
       return -1;
+    endfunction
+
+    // Screen of the busy contexts
+    function bit screened(int tone_value, longint power_value);
+      for (int c = 0; c < NumContexts; c++) begin
+        int reach;
+        int distance;
+        reach = (screen_rate[c] == 0) ? ScreenReach2400 : ScreenReach4800;
+        distance = (tone_value > screen_tone[c]) ? tone_value - screen_tone[c] :
+            screen_tone[c] - tone_value;
+        if (busy[c] && distance <= reach && 4 * power_value < screen_power[c]) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function void release_context(int ctx, longint stamp);
@@ -153,6 +173,10 @@ module tb_cbd_allocator;
       band = lookup(tone_value);
       if (band < 0) begin
         counts.out_of_band++;
+        return;
+      end
+      if (screened(tone_value, power_value)) begin
+        screened_peaks++;
         return;
       end
       hit = -1;
@@ -198,6 +222,9 @@ module tb_cbd_allocator;
               longint start;
               state[hit] = Tracked;
               busy[ctx] = 1'b1;
+              screen_tone[ctx] = tone[hit];
+              screen_power[ctx] = power[hit];
+              screen_rate[ctx] = now.segment[band_now].rate;
               start = estimate[hit];
               if (128 * frame - 7424 > start) start = 128 * frame - 7424;
               if (start < 0) start = 0;
@@ -320,6 +347,7 @@ module tb_cbd_allocator;
   longint    cycle;
   int        ticked;  // relative frames ticked so far
   int        errors;
+  int        max_errors;  // MaxErrors unless +MAX_ERRORS gives more
   int        checks;
   string     test_name;
 
@@ -407,7 +435,7 @@ module tb_cbd_allocator;
   function automatic void fail(string message);
     errors++;
     $error("%s: %s", test_name, message);
-    if (errors >= MaxErrors) $fatal(1, "tb_cbd_allocator: too many failed checks");
+    if (errors >= max_errors) $fatal(1, "tb_cbd_allocator: too many failed checks");
   endfunction
 
   function automatic void check_token(token_s expected);
@@ -450,6 +478,20 @@ module tb_cbd_allocator;
     end
   endfunction
 
+  function automatic string counts_text(counts_s c);
+    return $sformatf(
+        "peak %0d det %0d merge %0d oob %0d drop %0d ign %0d exp %0d full %0d",
+        c.peaks,
+        c.detections,
+        c.merges,
+        c.out_of_band,
+        c.drops,
+        c.ignored,
+        c.expired,
+        c.tone_full
+        );
+  endfunction
+
   function automatic void check_state(string where);
     logic [NumContexts-1:0] expected_busy;
     checks++;
@@ -458,26 +500,8 @@ module tb_cbd_allocator;
       fail($sformatf("%s: busy %h, expected %h", where, busy, expected_busy));
     end
     if (seen != model.counts) begin
-      fail($sformatf(
-           "%s: events peak %0d det %0d merge %0d oob %0d drop %0d ign %0d exp %0d full %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d",
-           where,
-           seen.peaks,
-           seen.detections,
-           seen.merges,
-           seen.out_of_band,
-           seen.drops,
-           seen.ignored,
-           seen.expired,
-           seen.tone_full,
-           model.counts.peaks,
-           model.counts.detections,
-           model.counts.merges,
-           model.counts.out_of_band,
-           model.counts.drops,
-           model.counts.ignored,
-           model.counts.expired,
-           model.counts.tone_full
-           ));
+      fail($sformatf("%s: events %s, expected %s", where, counts_text(seen),
+                     counts_text(model.counts)));
     end
   endfunction
 
@@ -667,14 +691,26 @@ module tb_cbd_allocator;
       fail($sformatf("%0d expected tokens never sent", model.tokens.size()));
     end
     $display(
-        "%s: %0d tokens, %0d detections, %0d drops, %0d expired, busy %0d, at most %0d cycles a frame",
+        "%s: %0d tokens, %0d detections, %0d drops, %0d expired, busy %0d, at most %0d cycles a frame, %0d peaks screened by the model",
         test_name, taken.size(), seen.detections, seen.drops, seen.expired, $countones(busy),
-        frame_busy_max);
+        frame_busy_max, model.screened_peaks);
   endtask
 
   function automatic void expect_equal(string what, longint value, longint expected);
     checks++;
     if (value != expected) fail($sformatf("%s is %0d, expected %0d", what, value, expected));
+  endfunction
+
+  // Block events and model counts, both against the expected outcome
+  function automatic void expect_events(counts_s expected);
+    checks += 2;
+    if (seen != expected) begin
+      fail($sformatf("events %s, expected %s", counts_text(seen), counts_text(expected)));
+    end
+    if (model.counts != expected) begin
+      fail($sformatf("model counts %s, expected %s", counts_text(model.counts),
+                     counts_text(expected)));
+    end
   endfunction
 
   function automatic int tone_of_bin(int bin);
@@ -1229,6 +1265,340 @@ module tb_cbd_allocator;
     expect_equal("detections", seen.detections, 6);
   endtask
 
+  // SCREEN TESTS
+
+  localparam longint WeakPower = 10;  // below a quarter of DefaultPower
+
+  function automatic counts_s no_events();
+    counts_s c;
+    c = '{default: 0};
+    return c;
+  endfunction
+
+  function automatic void expect_token(int index, int tone, int frame, int ctx);
+    if (taken.size() <= index) begin
+      fail($sformatf("no token %0d", index));
+      return;
+    end
+    expect_equal($sformatf("tone of token %0d", index), taken[index].tone, tone);
+    expect_equal($sformatf("frame of token %0d", index), taken[index].frame, frame);
+    expect_equal($sformatf("context of token %0d", index), taken[index].ctx, ctx);
+  endfunction
+
+  // Reach of a 4,800-baud context, on both sides. The context's tracked entry has aged out, and
+  // its screen still holds.
+  task automatic test_screen_reach_4800();
+    counts_s expected;
+    start_test("screen_reach_4800");
+    add_carrier(0, 10, 19);
+    add_peak(24, ScreenReach4800, WeakPower);
+    add_peak(28, ScreenReach4800 + 1, WeakPower);  // new entry, expires
+    add_peak(32, -ScreenReach4800, WeakPower);
+    add_peak(36, -ScreenReach4800 - 1, WeakPower);  // new entry, expires
+    finish_test(45);
+    expected = no_events();
+    expected.peaks = 10 + 4;
+    expected.detections = 1;
+    expected.merges = 9;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+    expect_equal("tokens", taken.size(), 1);
+    expect_token(0, 0, 10 + ConfirmSightings4800 - 1, 0);
+  endtask
+
+  // Reach of a 2,400-baud context, which is half that of a 4,800-baud one
+  task automatic test_screen_reach_2400();
+    counts_s expected;
+    int tone;
+    start_test("screen_reach_2400");
+    written.segment[0].rate = 0;
+    tone = -10000;
+    add_carrier(tone, 10, 25);
+    add_peak(30, tone + ScreenReach2400, WeakPower);
+    add_peak(34, tone + ScreenReach2400 + 1, WeakPower);  // expires
+    add_peak(38, tone - ScreenReach2400, WeakPower);
+    add_peak(42, tone - ScreenReach2400 - 1, WeakPower);  // expires
+    add_peak(46, tone + ScreenReach4800, WeakPower);  // expires
+    finish_test(55);
+    expected = no_events();
+    expected.peaks = 16 + 5;
+    expected.detections = 1;
+    expected.merges = 15;
+    expected.expired = 3;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+    expect_equal("tokens", taken.size(), 1);
+    expect_token(0, tone, 10 + ConfirmSightings2400 - 1, 0);
+  endtask
+
+  // 4 S = S_c is not screened, 4 S = S_c - 1 is. Context 0 has S = 1001, context 1 S = 1000.
+  task automatic test_screen_power();
+    counts_s expected;
+    start_test("screen_power");
+    add_carrier(15000, 10, 19, 1, 1001);
+    add_carrier(-15000, 10, 19, 1, 1000);
+    add_peak(24, 17000, 250);
+    add_peak(28, -13000, 250);  // expires
+    add_peak(32, -13000, 249);
+    finish_test(40);
+    expected = no_events();
+    expected.peaks = 20 + 3;
+    expected.detections = 2;
+    expected.merges = 18;
+    expected.expired = 1;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+    expect_token(0, 15000, 19, 0);
+    expect_token(1, -15000, 19, 1);
+  endtask
+
+  // S at the top of its 34 bits, where 4 S needs 36, and tones compared without wrap
+  task automatic test_screen_wide();
+    counts_s expected;
+    longint strongest;
+    start_test("screen_wide");
+    written.segment[0].low = -32768;
+    written.segment[0].high = 32767;
+    strongest = (longint'(1) << cbd_pkg::PowerW) - 1;
+    add_carrier(32000, 10, 19, 1, strongest);
+    add_peak(24, 30000, longint'(1) << (cbd_pkg::PowerW - 2));  // 4 S = S_c + 1, expires
+    add_peak(28, 30000, (longint'(1) << (cbd_pkg::PowerW - 2)) - 1);
+    add_peak(32, -32000, WeakPower);  // 1,536 away only across the wrap, expires
+    finish_test(40);
+    expected = no_events();
+    expected.peaks = 10 + 3;
+    expected.detections = 1;
+    expected.merges = 9;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 1);
+    expect_token(0, 32000, 19, 0);
+  endtask
+
+  // Screened peaks that would have merged into the context's own tracked entry, kept a pending
+  // entry alive and confirmed it, or started an entry of their own
+  task automatic test_screen_entries();
+    counts_s expected;
+    start_test("screen_entries");
+    // The tracked entry takes none of them and ages out, so the strong peak at frame 41 is new
+    add_carrier(0, 10, 30);
+    add_carrier(100, 31, 40, 1, WeakPower);
+    add_peak(41, 0);  // expires
+    // Nine strong sightings, then the weak peaks would give the tenth
+    add_carrier(2048, 46, 54);
+    add_carrier(2048 + 100, 55, 57, 1, WeakPower);  // the entry expires at frame 57
+    // Sixteen frames of a tone that would be confirmed
+    add_carrier(-2500, 60, 75, 1, WeakPower);
+    finish_test(85);
+    expected = no_events();
+    expected.peaks = 21 + 10 + 1 + 9 + 3 + 16;
+    expected.detections = 1;
+    expected.merges = 20 + 8;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 10 + 3 + 16);
+    expect_equal("tokens", taken.size(), 1);
+  endtask
+
+  // The context screens from its confirming peak on, so the later bins of that frame are screened
+  // and the earlier ones are not
+  task automatic test_screen_same_frame();
+    counts_s expected;
+    int confirm;
+    start_test("screen_same_frame");
+    confirm = 10 + ConfirmSightings4800 - 1;
+    add_carrier(4000, 10, confirm);  // bin 16
+    add_peak(confirm, 2000, WeakPower);  // bin 8, expires
+    add_peak(confirm, 6000, WeakPower);  // bin 23
+    finish_test(30);
+    expected = no_events();
+    expected.peaks = 10 + 2;
+    expected.detections = 1;
+    expected.merges = 9;
+    expected.expired = 1;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 1);
+    expect_token(0, 4000, confirm, 0);
+  endtask
+
+  // A release stamped at the tick of frame 40 ends context 0's screen for the peaks of frame 40,
+  // one stamped a sample later ends context 1's for frame 41. Each weak tone is then confirmed
+  // on the released context, whose new screen is its own.
+  task automatic test_screen_release();
+    counts_s expected;
+    longint stamp;
+    start_test("screen_release");
+    add_carrier(8000, 10, 19);  // context 0
+    add_carrier(-8000, 10, 19);  // context 1
+    add_carrier(10000, 22, 60, 1, WeakPower);
+    add_carrier(-10000, 22, 60, 1, WeakPower);
+    stamp = 128 * (frame_base + 40) + 255;
+    manual_ctx.push_back(0);
+    manual_count.push_back(stamp);
+    manual_ctx.push_back(1);
+    manual_count.push_back(stamp + 1);
+    // Within the old screen of context 0 but outside its new one
+    add_peak(55, 6000, 100);  // expires
+    add_peak(56, 12500, 2);  // within its new one
+    finish_test(70);
+    expect_equal("stamp of context 0", release_stamps[0], stamp);
+    expect_equal("stamp of context 1", release_stamps[1], stamp + 1);
+    expected = no_events();
+    expected.peaks = 20 + 2 * 39 + 2;
+    expected.detections = 4;
+    expected.merges = 18 + 20 + 19;
+    expected.expired = 1;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 18 + 19 + 1);
+    expect_equal("tokens", taken.size(), 4);
+    expect_token(2, 10000, 40 + ConfirmSightings4800 - 1, 0);
+    expect_token(3, -10000, 41 + ConfirmSightings4800 - 1, 1);
+  endtask
+
+  // Two contexts whose reaches overlap. A peak is screened by a context only when it lies in that
+  // context's own reach and below a quarter of that context's own S.
+  task automatic test_screen_two_contexts();
+    counts_s expected;
+    start_test("screen_two_contexts");
+    add_carrier(2000, 10, 19, 1, 1200);  // context 0
+    add_carrier(-2000, 10, 19, 1, 4000);  // context 1
+    add_peak(24, 0, 300);  // in both reaches, screened by context 1
+    add_peak(28, 4500, 500);  // in the reach of context 0 only, expires
+    add_peak(32, 4500, 299);
+    add_peak(36, -4500, 500);  // in the reach of context 1 only
+    add_peak(40, 0, 1000);  // expires
+    finish_test(50);
+    expected = no_events();
+    expected.peaks = 20 + 5;
+    expected.detections = 2;
+    expected.merges = 18;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 3);
+    expect_token(0, 2000, 19, 0);
+    expect_token(1, -2000, 19, 1);
+  endtask
+
+  // The reach follows the context's rate, whatever the rate of the peak's segment
+  task automatic test_screen_mixed_rates();
+    counts_s expected;
+    start_test("screen_mixed_rates");
+    written.segment[0] = '{enable: 1'b1, low: -30000, high: -1, mode: 0, rate: 1, payload: 500};
+    written.segment[1] = '{enable: 1'b1, low: 0, high: 9999, mode: 0, rate: 0, payload: 500};
+    written.segment[2] = '{enable: 1'b1, low: 10000, high: 30000, mode: 0, rate: 1, payload: 500};
+    add_carrier(1000, 10, 25);  // 2,400 baud, context 1
+    add_carrier(12000, 10, 19);  // 4,800 baud, context 0
+    add_peak(28, 1000 - ScreenReach2400, WeakPower);  // in the 4,800-baud segment
+    add_peak(32, 1000 - ScreenReach2400 - 1, WeakPower);  // expires
+    add_peak(36, 12000 - ScreenReach4800, WeakPower);  // in the 2,400-baud segment
+    add_peak(40, 12000 - ScreenReach4800 - 1, WeakPower);  // expires
+    finish_test(50);
+    expected = no_events();
+    expected.peaks = 16 + 10 + 4;
+    expected.detections = 2;
+    expected.merges = 15 + 9;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+    expect_token(0, 12000, 10 + ConfirmSightings4800 - 1, 0);
+    expect_token(1, 1000, 10 + ConfirmSightings2400 - 1, 1);
+  endtask
+
+  // An entry first seen at 4,800 baud and confirmed after its segment became 2,400 baud screens
+  // with the 2,400-baud reach
+  task automatic test_screen_rate_commit();
+    counts_s expected;
+    start_test("screen_rate_commit");
+    add_carrier(4000, 10, 19);
+    wait_frame(14);
+    written.segment[0].rate = 0;  // from frame 15
+    add_peak(24, 4000 + ScreenReach2400, WeakPower);
+    add_peak(28, 4000 + ScreenReach2400 + 1, WeakPower);  // expires
+    add_peak(32, 4000 + 2000, WeakPower);  // in a 4,800-baud reach, expires
+    finish_test(40);
+    expected = no_events();
+    expected.peaks = 10 + 3;
+    expected.detections = 1;
+    expected.merges = 9;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 1);
+    expect_token(0, 4000, 10 + ConfirmSightings4800 - 1, 0);
+    if (taken.size() != 0) expect_equal("rate", taken[0].rate, 0);
+  endtask
+
+  // Weak preamble lines are screened. A burst that starts on the upper line with exactly a
+  // quarter of the busy context's S is confirmed, and one just below a quarter on the lower line
+  // is screened for as long as it lasts.
+  task automatic test_screen_line_burst();
+    counts_s expected;
+    int line_end;
+    start_test("screen_line_burst");
+    line_end = 25 + ConfirmSightings4800 - 1;
+    add_carrier(4000, 10, 25);
+    add_carrier(4000 - 2048, 26, line_end, 1, 200);
+    add_carrier(4000 + 2048, 26, line_end, 1, 200);
+    add_carrier(4000 + 2048, line_end + 1, line_end + 20, 1, 250);
+    add_carrier(4000 - 2048, line_end + 1, line_end + 20, 1, 249);
+    finish_test(line_end + 30);
+    expected = no_events();
+    expected.peaks = 16 + 2 * 9 + 2 * 20;
+    expected.detections = 2;
+    expected.merges = 15 + 19;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2 * 9 + 20);
+    expect_equal("tokens", taken.size(), 2);
+    expect_token(1, 4000 + 2048, line_end + ConfirmSightings4800, 1);
+  endtask
+
+  // A screened peak moves no counter but the peak counter: not the tone-full counter with the
+  // table full, nor the ignored counter with allocation disabled. The segment lookup comes
+  // first, so an out-of-band peak within reach is counted as out of band.
+  task automatic test_screen_counters();
+    counts_s expected;
+    start_test("screen_counters");
+    add_carrier(28000, 10, 19);
+    // 48 entries from frame 25 to 27
+    for (int i = 0; i < NumEntries; i++) add_carrier(tone_of_bin(-96 + 4 * i), 25, 27);
+    add_peak(26, 26000, WeakPower);
+    add_peak(27, 26000);  // tone full
+    add_peak(36, 26000, WeakPower);
+    add_peak(38, 26000);  // ignored
+    add_peak(40, 30500, WeakPower);  // out of band
+    wait_frame(33);
+    written.alloc_enable = 1'b0;  // from frame 34
+    finish_test(50);
+    expected = no_events();
+    expected.peaks = 10 + 3 * NumEntries + 5;
+    expected.detections = 1;
+    expected.merges = 9 + 2 * NumEntries;
+    expected.out_of_band = 1;
+    expected.ignored = 1;
+    expected.expired = NumEntries;
+    expected.tone_full = 1;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+  endtask
+
+  // A detection that finds no free context has no screen
+  task automatic test_screen_dropped();
+    counts_s expected;
+    start_test("screen_dropped");
+    for (int i = 0; i < NumContexts; i++) add_carrier(tone_of_bin(-48 + 3 * i), 10, 19, 1, 100);
+    add_carrier(20000, 20, 29, 1, 10000);  // dropped
+    add_carrier(22000, 30, 39, 1, 100);  // dropped as well
+    finish_test(50);
+    expected = no_events();
+    expected.peaks = 10 * NumContexts + 20;
+    expected.detections = NumContexts + 2;
+    expected.merges = 9 * NumContexts + 18;
+    expected.drops = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 0);
+    expect_equal("tokens", taken.size(), NumContexts);
+  endtask
+
   // Random carriers, noise peaks, releases, setting changes and skipped frames
   task automatic test_random(int frames);
     start_test("random");
@@ -1264,11 +1634,12 @@ module tb_cbd_allocator;
         add_peak(f, tone + $urandom_range(200) - 100, longint'($urandom) << $urandom_range(2));
       end
     end
-    // A storm of more bursts than contexts
+    // A storm of more bursts than contexts, at the largest S, which no screen holds back
     for (int n = 0; n < 40; n++) begin
       int first;
       first = frames / 2 + $urandom_range(4);
-      add_carrier(tone_of_bin(-120 + 6 * n) + $urandom_range(100), first, first + 20);
+      add_carrier(tone_of_bin(-120 + 6 * n) + $urandom_range(100), first, first + 20, 1,
+                  (longint'(1) << cbd_pkg::PowerW) - 1);
     end
     for (int f = 5; f < frames; f++) begin
       repeat ($urandom_range(3)) add_peak(f, $urandom_range(65535) - 32768, $urandom_range(5000));
@@ -1295,10 +1666,114 @@ module tb_cbd_allocator;
     if (seen.detections < 40 || seen.drops == 0 || seen.ignored == 0 || seen.out_of_band == 0) begin
       fail("the run did not reach detections, drops, ignored and out-of-band peaks");
     end
+    if (model.counts.detections < 40 || model.counts.drops == 0 || model.counts.ignored == 0 ||
+        model.counts.out_of_band == 0 || model.screened_peaks == 0) begin
+      fail("the model did not reach detections, drops, ignored, out-of-band and screened peaks");
+    end
   endtask
 
+  // TEST LIST
+
+  const string AllTests[] = '{
+      "thirty_two_tones",
+      "drop_thirty_third",
+      "preamble_lines",
+      "confirm_window",
+      "two_peaks_a_frame",
+      "near_slow_segment",
+      "enable_mid_carrier",
+      "out_of_band",
+      "merge_rule",
+      "strongest_sighting",
+      "busy_line",
+      "segment_commit",
+      "late_peaks",
+      "release_rule",
+      "release_with_marker",
+      "expiry",
+      "tone_full",
+      "start_sample",
+      "frame_wrap",
+      "screen_reach_4800",
+      "screen_reach_2400",
+      "screen_power",
+      "screen_wide",
+      "screen_entries",
+      "screen_same_frame",
+      "screen_release",
+      "screen_two_contexts",
+      "screen_mixed_rates",
+      "screen_rate_commit",
+      "screen_line_burst",
+      "screen_counters",
+      "screen_dropped",
+      "random"
+  };
+
+  task automatic run_test(string name);
+    case (name)
+      "thirty_two_tones":    test_thirty_two_tones();
+      "drop_thirty_third":   test_drop_thirty_third();
+      "preamble_lines":      test_preamble_lines();
+      "confirm_window":      test_confirm_window();
+      "two_peaks_a_frame":   test_two_peaks_a_frame();
+      "near_slow_segment":   test_near_slow_segment();
+      "enable_mid_carrier":  test_enable_mid_carrier();
+      "out_of_band":         test_out_of_band();
+      "merge_rule":          test_merge_rule();
+      "strongest_sighting":  test_strongest_sighting();
+      "busy_line":           test_busy_line();
+      "segment_commit":      test_segment_commit();
+      "late_peaks":          test_late_peaks();
+      "release_rule":        test_release_rule();
+      "release_with_marker": test_release_with_marker();
+      "expiry":              test_expiry();
+      "tone_full":           test_tone_full();
+      "start_sample":        test_start_sample();
+      "frame_wrap":          test_frame_wrap();
+      "screen_reach_4800":   test_screen_reach_4800();
+      "screen_reach_2400":   test_screen_reach_2400();
+      "screen_power":        test_screen_power();
+      "screen_wide":         test_screen_wide();
+      "screen_entries":      test_screen_entries();
+      "screen_same_frame":   test_screen_same_frame();
+      "screen_release":      test_screen_release();
+      "screen_two_contexts": test_screen_two_contexts();
+      "screen_mixed_rates":  test_screen_mixed_rates();
+      "screen_rate_commit":  test_screen_rate_commit();
+      "screen_line_burst":   test_screen_line_burst();
+      "screen_counters":     test_screen_counters();
+      "screen_dropped":      test_screen_dropped();
+      "random":              test_random(400);
+      default:               $fatal(1, "tb_cbd_allocator: no test named %s", name);
+    endcase
+  endtask
+
+  // +TESTS=a,b,c runs those tests in that order, and every test runs without it
+  function automatic void select_tests(output string names[$]);
+    string list;
+    string name;
+    names.delete();
+    if (!$value$plusargs("TESTS=%s", list)) begin
+      foreach (AllTests[i]) names.push_back(AllTests[i]);
+      return;
+    end
+    name = "";
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        if (name != "") names.push_back(name);
+        name = "";
+      end else begin
+        name = {name, list.substr(i, i)};
+      end
+    end
+    if (names.size() == 0) $fatal(1, "tb_cbd_allocator: +TESTS names no test");
+  endfunction
+
   initial begin
+    string names[$];
     errors = 0;
+    if (!$value$plusargs("MAX_ERRORS=%d", max_errors)) max_errors = MaxErrors;
     checks = 0;
     cycle = 0;
     model = new();
@@ -1306,31 +1781,14 @@ module tb_cbd_allocator;
     release_valid = 1'b0;
     token_ready = 1'b0;
 
-    test_thirty_two_tones();
-    test_drop_thirty_third();
-    test_preamble_lines();
-    test_confirm_window();
-    test_two_peaks_a_frame();
-    test_near_slow_segment();
-    test_enable_mid_carrier();
-    test_out_of_band();
-    test_merge_rule();
-    test_strongest_sighting();
-    test_busy_line();
-    test_segment_commit();
-    test_late_peaks();
-    test_release_rule();
-    test_release_with_marker();
-    test_expiry();
-    test_tone_full();
-    test_start_sample();
-    test_frame_wrap();
-    test_random(400);
+    select_tests(names);
+    foreach (names[i]) run_test(names[i]);
 
     if (errors != 0) begin
       $fatal(1, "tb_cbd_allocator: %0d errors in %0d checks", errors, checks);
     end
-    $display("tb_cbd_allocator: PASS, %0d checks in %0d cycles", checks, cycle);
+    $display("tb_cbd_allocator: PASS, %0d tests, %0d checks in %0d cycles", names.size(), checks,
+             cycle);
     $finish;
   end
 
