@@ -108,7 +108,7 @@ The far shoulder ``E(a, b, c)`` is ``S[a]``, unless bin b is a local maximum str
 
 A shoulder is the lower of a near and a far bin, because a windowed carrier midway between two bins fills both of its nearest bins. A carrier 900 Hz (three bins) from a stronger neighbour finds the neighbour's skirt in its far bin while its own leakage fills the near bin. With a neighbour of twice its power and about the same offset from its bin centre, both bins hold about a third of S[k], and a test on ``min(S[k-1], S[k-2])`` fails in many frames of the carrier. The far bin is therefore reduced by 3/16 of the neighbour's bin, which holds most of the skirt, but only when that bin is a local maximum above S[k], as a carrier's peak bin is, and never below a quarter of its own value, so that a bin between two strong tones keeps a shoulder. For the Hann window and exact 900 Hz spacing, a carrier beside neighbours of up to twice its power, on one side or both, has S[k] at least 4 times its shoulder at every offset (4.7 with neighbours of exactly twice its power), against 2.9 with the plain far bin. The carrier's own leakage into the bin three away is below 0.1% of S[k], so a lone carrier is tested as before.
 
-A noise bin is changed only in frames in which the bin three away is a local maximum stronger than it, which leaves the noise peak rate as it was (``scanner-noise``). On the falling edge of a data spectrum, where a burst's preamble lines also lie, the bin three away towards the centre of the spectrum is often such a maximum, so these bins pass somewhat more often than with the plain far bin. Modulated data fluctuates like noise from frame to frame and can pass these tests now and then. The allocator's screen keeps such peaks of a busy context's own burst out of the tone table (see Allocator).
+A noise bin is changed only in frames in which the bin three away is a local maximum stronger than it, which leaves the noise peak rate as it was (``scanner-noise``). On the falling edge of a data spectrum, where a burst's preamble lines also lie, the bin three away towards the centre of the spectrum is often such a maximum, so these bins pass somewhat more often than with the plain far bin. Modulated data fluctuates like noise from frame to frame and can pass these tests now and then. The allocator screens the weak peaks within reach of a confirmed burst (see Allocator), which keeps these out of the tone table.
 
 Floor freeze and update
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -156,9 +156,9 @@ DROPPED     confirmed tone that found no free context
 IGNORED     tone seen first while allocation was disabled, or confirmed while disabled
 ==========  ====================================================
 
-When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took at least one peak while pending, 5 bits, saturating at 31), its C, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
+When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone and screen until it is freed, so a tone that outlives its record still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took at least one peak while pending, 5 bits, saturating at 31), its C, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can be freed while its context stays busy, and a context can be released long before its entry is freed.
 
-Each context also has a screen, loaded when the context is assigned and held until its release is applied: the tone and S of the entry it was assigned for (the values after the confirming peak) and the rate of its segment. The screen's reach R is 3,072 (3,600 Hz, three quarters of the symbol rate) for a 4,800-baud context and 1,536 (1,800 Hz) for a 2,400-baud context.
+An entry that is confirmed while its tone lies in a segment also holds a screen until its end frame E (see Frame marker and Peaks). Its tone and S no longer change, and its rate is set to that segment's rate. The screen's reach R is 2,816 (3,300 Hz, 11/16 of the symbol rate) at 4,800 baud and 1,408 (1,650 Hz) at 2,400 baud.
 
 Frame marker
 ~~~~~~~~~~~~
@@ -166,7 +166,7 @@ Frame marker
 When the marker of frame f arrives, in this order:
 
 1. Releases are applied, following the release rule of ``interface.rst``. A released context leaves the busy set.
-2. Entries with ``f - last > 2`` are freed. A freed PENDING entry counts as expired.
+2. Entries with a screen and ``f > E``, and entries without a screen and with ``f - last > 2``, are freed. A freed PENDING entry counts as expired.
 3. The settings are taken from the snapshot at the tick of frame f: allocation enable, merge radius, guard, the active segment table and every per-burst setting.
 
 Peaks
@@ -176,16 +176,20 @@ Each peak of frame f is handled in bin order:
 
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
-3. Screen: the peak is dropped when any busy context c has ``|tone - tone_c| <= R_c`` (the difference of the signed tones, without wrap) and ``4 S < S_c``. A screened peak merges with no entry, gives no sighting, refreshes no last sighting and starts no entry. No counter but the peak counter counts it.
+3. Screen: the peak is dropped when any entry with a screen has ``|tone - tone_e| <= R_e`` and ``4 S < S_e``, where tone_e, S_e and R_e are that entry's tone, S and reach, and S is the peak's 34-bit moving sum. The difference is that of the signed tones, without wrap, as in the merge. Entries confirmed by earlier peaks of the same frame screen at once. A screened peak merges with no entry, gives no sighting, refreshes no last sighting and starts no entry. No counter but the peak counter counts it.
 4. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments if the entry has taken no earlier peak in frame f, and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
-5. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, screen loaded, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
+5. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. With a segment found the entry takes its screen, with ``E = first + ceil(sps L / 128) + 6`` for the segment's samples per symbol and ``L = 192 + P + 16 floor((P - 1) / 256)`` symbols for its payload length P. That is the burst's carrier, preamble, UW, payload and pilot blocks from the first sighting, and six frames for the start of the burst within the first sighting's frame and the tail of the four-frame sum. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
 6. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
 Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble of a burst shows lines at f +- Rs/2 for at most ``(32 sps + 640) / 128`` frames, 9 at 4,800 baud and 13 at 2,400 baud, so each C is one more than the longest line that can fall in the entry's segment. A 2,400-baud line lies 1,200 Hz from its carrier and can fall in a neighbouring 4,800-baud segment, which is why such entries near a 2,400-baud segment need 14. At 2,400 baud C is 16, which also leaves room for the RRC tails. A noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames. A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop.
 
-The count alone did not keep a burst's own spectrum out. Right after the preamble, the bins beside a line hold the falling edge of the burst's data spectrum, which passes the peak tests now and then, so one to three edge peaks could complete the line's entry. After a burst's own entry had aged out, its data spectrum could also be sighted C times on its own. Such a context demodulates the burst about Rs/2 off, and some position in the payload can pass the UW test, so a record of a carrier never sent could end OK. The screen keeps these peaks out of the table. A burst's preamble lines and data spectrum lie within 0.675 Rs of its carrier, and each of their peaks holds a small part of its power, because a 32-symbol line shows in a four-frame sum for only a few frames and a data spectrum spreads over about 22 bins. On the model without the screen, the sightings of the extra entries of single bursts lay at a median of 0.11 (lines) to 0.22 (data spectrum) of the carrier's S, and at most 0.52. The sightings of real carriers before their confirmation in the capacity runs never fell below 0.348 of the S of a busy context within reach (0.39 in the comb, where a BPSK carrier lies beside carriers of twice its power). A threshold of a half would have cut 8% to 13% of those sightings, and one of an eighth let 10 of 54 extra entries keep C sightings.
+The count alone did not keep a burst's own spectrum out. Right after the preamble, the bins beside a line hold the falling edge of the burst's data spectrum, which passes the peak tests now and then, so one to three edge peaks could complete the line's entry. After a burst's own entry had aged out, its data spectrum, or its carrier after a gap of three frames, could also be sighted C times on its own. Such a context demodulates the burst off its carrier, and some position in the payload can pass the UW test, so a record of a carrier never sent could end OK. The screen keeps these peaks out of the table for as long as the burst lasts, whether the burst got a context, was dropped or was ignored, and whatever its record:
 
-A burst that starts within reach of a busy context with less than a quarter of that context's S is screened until the release. Its carrier then lies in the band of the busy burst while that burst is on. A real burst at the power of the busy one or above, on its preamble line, gets a context of its own (``model-busy-line``, below). The screen ends with the release, so a context that ends before its burst does (a NO_UW record at the UW limit, or a LOST record) leaves the rest of the burst's spectrum unscreened, and a dropped burst has no screen.
+- A burst's preamble lines and data spectrum lie within 0.675 Rs of its carrier, and each of their peaks holds a small part of its power, because a 32-symbol line shows in a four-frame sum for only a few frames and the data spectrum spreads over about 22 bins at 4,800 baud and 11 at 2,400. On the model without the screen, the sightings of the extra entries of single bursts (``model-lone-bursts``) lay at a median of 0.11 (lines) to 0.22 (data spectrum) of the carrier's S, and at most 0.52.
+- The sightings of real carriers before their confirmation in the capacity runs (grid and comb, starts within 2 and 6 frames, 101 seeds each) never fell below 0.348 of the S of a confirmed entry within reach, and 0.39 in the comb, where a BPSK carrier lies beside carriers of twice its power. A threshold of a half would cut 8% to 13% of those sightings, and one of an eighth left 10 of 54 extra entries with C sightings.
+- The entry keeps its tone and merges its own carrier until E, so a carrier hidden for three frames is not confirmed a second time, and a new burst within the merge radius of a burst still on air is not seen until E.
+
+A burst that starts within reach of a confirmed one with less than a quarter of its S is screened until E. At the same rate its carrier lies in the other burst's band, where the review of the rule found it could not be demodulated (see ``design_review.rst``). A carrier between a quarter and about half of a confirmed neighbour's S that starts well after the neighbour's confirmation loses the frames of its four-frame sum's rise and fall to the screen, and can miss C. The screen also covers a 2,400-baud burst up to 3,300 Hz from a 4,800-baud one, where part of it lies outside the other's band. The screen is set from the segment table, so a burst longer than its segment's payload length is unscreened after E, and a tone first seen while allocation was disabled is IGNORED with no screen. A real burst at the power of a confirmed one or above, on its preamble line, gets one detection and one record (``model-busy-line``, below), but when it starts after the line's own entry it takes that entry's first sighting and start estimate, which can lie about 90 symbols before its carrier.
 
 C comes from the segments at the first sighting. A 4,800-baud carrier whose first, poorly placed tone falls in a 2,400-baud segment, or whose segment changes rate by a commit before its confirmation, needs 16 sightings, which a carrier hidden in some frames can miss.
 
@@ -201,13 +205,15 @@ grid, 3 frames, ``top_capacity_close`` and 20 more             21 of 21         
 grid, 3 frames, ``top_capacity_close`` and 200 more            201 of 201               0           0
 grid, 6 frames, ``top_capacity`` and 200 more                  201 of 201               0           0
 comb, 2 frames, ``top_capacity_two_frames`` and 200 more       201 of 201               0           0
-grid, 2, 4 and 6 frames, ``capacity_grid_extra`` and 400 more  400, 400, 396 of 401     1, 1, 3     0, 0, 2
-comb, 2, 4 and 6 frames, ``capacity_comb_extra`` and 400 more  400, 401, 400 of 401     1, 0, 0     0, 0, 1
+grid, 2, 4 and 6 frames, ``capacity_grid_extra`` and 400 more  401, 401, 399 of 401     0, 0, 0     0, 0, 2
+comb, 2, 4 and 6 frames, ``capacity_comb_extra`` and 400 more  401, 401, 400 of 401     0, 0, 0     0, 0, 1
 =============================================================  =======================  ==========  ==========
 
-The columns count runs in which a burst got two records and runs in which a burst got none. The failing runs of the further seeds have two causes, traced on the model with the starts over six frames. In most, a burst's own entry ages out three frames after its carrier ends, and later its data spectrum, or the overlapping data spectra of two neighbours, gives a new entry ten sightings and a second context, whose record is mostly NO_UW. In the others a carrier seen in nine frames, one short of C, is then hidden by a neighbour's preamble line two bins away and gets neither a record nor a drop. Both are in the README's known issues.
+The columns count runs in which a burst got two records and runs in which a burst got none. In the three failing runs of the further seeds (``capacity_grid_extra_209`` and ``_375``, ``capacity_comb_extra_382``, all with the starts over six frames) a carrier seen in nine frames, one short of C, is then hidden by a neighbour's preamble line two bins away and gets neither a record nor a drop. This is in the README's known issues. Before the screen, six further runs gave a burst two records, from a burst's own data spectrum or carrier after its entry had aged out, or from the overlapping data spectra of neighbours.
 
-``make model-lone-bursts`` runs one burst at a time through the whole model, at a random frequency within 13 kHz of the band centre, with random start, timing and phase and 256 payload symbols, in four segments of its own mode and rate. It covers every mode at both rates at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case, and every burst should give exactly one detection and one record. Every run at 2,400 baud passes. At 4,800 baud 51 of 6,000 runs give a second detection, worst OQPSK at 25 dB with 25 of 1,000, against 40 of 6,000 with the plain far bin. Almost every extra context lies 1,850 Hz to 2,700 Hz from its carrier, where a preamble line falls on the edge of the data spectrum, and its record is NO_UW. In three BPSK runs two extra contexts lie about 1,350 Hz to 1,650 Hz either side of the carrier, and in one of them both records have status OK. The run is a known issue.
+``make model-lone-bursts`` runs one burst at a time through the whole model, at a random frequency within 13 kHz of the band centre, with random start, timing and phase and 256 payload symbols, in four segments of its own mode and rate. It covers every mode at both rates at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case (``LONE_BURST_RUNS`` sets the number), and every burst must give exactly one detection and one record. Every run passes, and so do the 48,000 runs with ``LONE_BURST_RUNS=4000``. Without the screen 51 of the 6,000 runs at 4,800 baud gave a second detection (217 of the 48,000), worst OQPSK at 25 dB. Almost every extra context lay 1,850 Hz to 2,700 Hz from its carrier, where a preamble line falls on the edge of the data spectrum, and in one BPSK run two extra contexts about 1,380 Hz either side of the carrier, on the mirror-image halves of its data spectrum, both ended as OK records.
+
+``make model-busy-line`` runs a short burst A (16 data symbols, 12 dB) and a burst B on its upper or lower preamble line (within 0.2 bin of A's tone plus or minus Rs/2), with B starting from six frames before A's line to eight frames after its start in steps of two, at 0, 6 and 10 dB above A and 6 dB below, in every mode at both rates, 192 runs per case, and the second plan review's case (R11 in ``design_review.rst``) on 400 noise seeds. Each burst must give exactly one detection and one record, told by its frequency, with no other record, drop or busy context, except that B 6 dB below A may give none. The bursts lie in each other's band, so the records' status and payload are reported and not checked.
 
 Bursts in adjacent bins
 ~~~~~~~~~~~~~~~~~~~~~~~

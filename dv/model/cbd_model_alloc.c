@@ -9,21 +9,18 @@
 #define CONFIRM_NEAR_2400 14 /* 4,800-baud entry that can be a 2,400-baud preamble line */
 #define CONFIRM_WINDOW 24
 #define LINE_REACH 1024 /* 1,200 Hz, half the 2,400-baud symbol rate */
-#define SCREEN_4800 3072 /* 3,600 Hz, three quarters of the symbol rate */
-#define SCREEN_2400 1536
-#define SCREEN_SHIFT 2 /* a peak below a quarter of a busy context's S is screened */
+#define SCREEN_4800 2816 /* 3,300 Hz, 11/16 of the symbol rate */
+#define SCREEN_2400 1408
+#define SCREEN_SHIFT 2 /* a peak below a quarter of a confirmed entry's S is screened */
+#define SCREEN_TAIL 6 /* frames after the burst's last symbol, from its first sighting */
+#define BURST_HEAD 192 /* carrier, preamble and UW symbols */
 #define BACKLOG 7424
 
 typedef struct tone_entry {
   int state, tone, rate, ctx, confirm_after, seen; /* seen: frames with a sighting */
-  long long first, last, start, power;
+  int screen;                                       /* confirmed in band: screens until frame end */
+  long long first, last, start, power, end;
 } tone_entry;
-
-/* What the allocator keeps of a context's entry at its confirmation */
-typedef struct busy_tone {
-  int tone, rate;
-  long long power;
-} busy_tone;
 
 typedef struct token {
   long long frame, start;
@@ -34,7 +31,6 @@ typedef struct token {
 
 static struct {
   tone_entry table[CBD_TONES];
-  busy_tone screen[CBD_CONTEXTS];
   unsigned busy;
   int ctx_of_release[CBD_CONTEXTS];
   long long stamp_of_release[CBD_CONTEXTS];
@@ -133,7 +129,8 @@ void cbd_alloc_marker(long long frame, const cbd_regs *snapshot) {
   /* ageing */
   for (int e = 0; e < CBD_TONES; e++) {
     tone_entry *entry = &alloc.table[e];
-    if (entry->state == CBD_TONE_FREE || frame - entry->last <= MAX_AGE) continue;
+    if (entry->state == CBD_TONE_FREE) continue;
+    if (entry->screen ? frame <= entry->end : frame - entry->last <= MAX_AGE) continue;
     if (entry->state == CBD_TONE_PENDING) cbd_count(CNT_EXPIRED, 1);
     entry->state = CBD_TONE_FREE;
   }
@@ -144,6 +141,15 @@ void cbd_alloc_marker(long long frame, const cbd_regs *snapshot) {
 static int confirm(tone_entry *entry, long long frame) {
   int segment = lookup(entry->tone), ctx = 0;
   long long start = entry->start, earliest = CBD_FRAME_STEP * frame - BACKLOG;
+
+  /* the screen lasts to the end of the burst the segment describes */
+  if (segment >= 0) {
+    unsigned cfg = alloc.settings.active[segment][2];
+    long long payload = (cfg >> 16) & 0xFFF, symbols = BURST_HEAD + payload + 16 * ((payload - 1) >> 8);
+    entry->rate = (cfg >> 3) & 1;
+    entry->screen = 1;
+    entry->end = entry->first + (entry->rate ? (symbols + 7) >> 3 : (symbols + 3) >> 2) + SCREEN_TAIL;
+  }
 
   if (!(CBD_WORD(&alloc.settings, REG_CTRL) & 2) || segment < 0) {
     entry->state = CBD_TONE_IGNORED;
@@ -163,22 +169,20 @@ static int confirm(tone_entry *entry, long long frame) {
   entry->state = CBD_TONE_TRACKED;
   entry->ctx = ctx;
   alloc.busy |= 1u << ctx;
-  alloc.screen[ctx].tone = entry->tone;
-  alloc.screen[ctx].rate = (alloc.settings.active[segment][2] >> 3) & 1;
-  alloc.screen[ctx].power = entry->power;
   if (start < earliest) start = earliest;
   if (start < 0) start = 0;
   issue(frame, ctx, start, entry->tone, segment);
   return CBD_ALLOC_ALLOCATED;
 }
 
-/* A busy context's own preamble lines and data spectrum lie within three quarters of its symbol rate
-   and well below its S */
+/* A confirmed burst's own preamble lines and data spectrum lie within 11/16 of its symbol rate and
+   well below its S */
 static int screened(int tone, long long power) {
-  for (int ctx = 0; ctx < CBD_CONTEXTS; ctx++) {
-    const busy_tone *busy = &alloc.screen[ctx];
-    int reach = busy->rate ? SCREEN_4800 : SCREEN_2400;
-    if (((alloc.busy >> ctx) & 1) && llabs((long long)tone - busy->tone) <= reach && (power << SCREEN_SHIFT) < busy->power)
+  for (int e = 0; e < CBD_TONES; e++) {
+    const tone_entry *entry = &alloc.table[e];
+    int reach = entry->rate ? SCREEN_4800 : SCREEN_2400;
+    if (entry->state != CBD_TONE_FREE && entry->screen && llabs((long long)tone - entry->tone) <= reach &&
+        (power << SCREEN_SHIFT) < entry->power)
       return 1;
   }
   return 0;
