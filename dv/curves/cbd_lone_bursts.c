@@ -1,6 +1,7 @@
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
+#include <string.h>
 
 #include "cbd_channel.h"
 #include "cbd_curve_run.h"
@@ -18,6 +19,7 @@
 #define DRAIN_LIMIT 40000 /* a stray context must have ended by then */
 #define SHOWN_FAILURES 5
 #define MAX_RECORDS 8
+#define OTHER_UW 0x5A3C96E1u /* a UW the bursts do not carry */
 
 /* ONE BURST */
 
@@ -30,7 +32,7 @@ typedef struct outcome {
 
 /* One burst alone in a band of four segments of its own mode and rate. Records are released as
    soon as the model finishes them, and the run goes on until every context has ended. */
-static outcome run(const char *seed, int mode, int rate, double ebn0_db) {
+static outcome run(const char *seed, int mode, int rate, double ebn0_db, int other_uw) {
   outcome out = {0};
   int chan, sps = 76800 / rate, burst;
   long long start, end, n;
@@ -47,6 +49,7 @@ static outcome run(const char *seed, int mode, int rate, double ebn0_db) {
     cbd_model_apb_write((int)CBD_SEG_CFG_ADDR(s), (int)cfg, 0, 0);
   }
   cbd_model_apb_write((int)CBD_SEG_COMMIT_ADDR, 1, 0, 0);
+  if (other_uw) cbd_model_apb_write((int)CBD_UW_ADDR, (int)OTHER_UW, 0, 0);
   cbd_model_apb_write((int)CBD_CTRL_ADDR, 3, 0, 0);
 
   out.carrier_hz = uniform(-CARRIER_HZ, CARRIER_HZ);
@@ -116,6 +119,7 @@ int main(int argc, char **argv) {
   static const char *rate_names[] = {"4,800", "2,400"};
   static const double ebn0_db[] = {15.0, 25.0};
   int runs = argc > 1 ? atoi(argv[1]) : 1000, failed_cases = 0, failed_runs = 0, cases = 0;
+  int other_uw = argc > 2 && strcmp(argv[2], "no-uw") == 0;
   char seed[64];
 
   for (unsigned r = 0; r < sizeof rates / sizeof rates[0]; r++)
@@ -127,8 +131,9 @@ int main(int argc, char **argv) {
 
         for (int k = 0; k < runs; k++) {
           outcome out;
-          snprintf(seed, sizeof seed, "lone_%s_%d_%.0f_%d", mode_names[mode], rates[r], ebn0_db[e], k);
-          out = run(seed, mode, rates[r], ebn0_db[e]);
+          snprintf(seed, sizeof seed, "lone_%s%s_%d_%.0f_%d", other_uw ? "no_uw_" : "", mode_names[mode], rates[r],
+                   ebn0_db[e], k);
+          out = run(seed, mode, rates[r], ebn0_db[e], other_uw);
           more += out.detections > 1;
           none += out.detections == 0;
           records += out.records;
@@ -152,6 +157,7 @@ int main(int argc, char **argv) {
         failed_runs += runs - passed;
       }
 
-  printf("model lone bursts: %d runs failed in %d of %d cases\n", failed_runs, failed_cases, cases);
+  printf("model lone bursts%s: %d runs failed in %d of %d cases\n", other_uw ? " ending as NO_UW" : "", failed_runs,
+         failed_cases, cases);
   return failed_runs != 0;
 }

@@ -148,12 +148,19 @@ model-line-segment: $(LINE_SEGMENT)
 LONE_BURSTS := $(CURVES_OUT)/cbd_lone_bursts
 LONE_BURST_RUNS ?= 1000
 
-# A lone 4,800-baud burst's data spectrum or preamble lines give a second detection in about one run
-# in a hundred
 .PHONY: model-lone-bursts
-KNOWN_ISSUES += model-lone-bursts
+TESTS += model-lone-bursts
 model-lone-bursts: $(LONE_BURSTS)
 	$(LONE_BURSTS) $(LONE_BURST_RUNS) | tee $(CURVES_OUT)/model-lone-bursts.txt
+
+# The same bursts with a UW setting they do not carry, so every context ends as NO_UW at the UW limit
+# while its burst is still on air, 500 runs per case (about 50 CPU seconds)
+LONE_NO_UW_RUNS ?= 500
+
+.PHONY: model-lone-bursts-no-uw
+TESTS += model-lone-bursts-no-uw
+model-lone-bursts-no-uw: $(LONE_BURSTS)
+	$(LONE_BURSTS) $(LONE_NO_UW_RUNS) no-uw | tee $(CURVES_OUT)/model-lone-bursts-no-uw.txt
 
 # A second burst on the upper or lower preamble line of a short first one, starting from six frames
 # before the line to eight after it, in every mode and rate (about 25 CPU seconds)
