@@ -176,8 +176,8 @@ Each peak of frame f is handled in bin order:
 
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
-3. Screen: the peak is dropped when any entry with a screen has ``|tone - tone_e| <= R_e`` and ``4 S < S_e``, where tone_e, S_e and R_e are that entry's tone, S and reach, and S is the peak's 34-bit moving sum. The difference is that of the signed tones, without wrap, as in the merge. Entries confirmed by earlier peaks of the same frame screen at once. A screened peak merges with no entry, gives no sighting, refreshes no last sighting and starts no entry. No counter but the peak counter counts it.
-4. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments if the entry has taken no earlier peak in frame f, and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
+3. Screen: the peak is dropped when any entry with a screen has ``|tone - tone_e| <= R_e`` and ``4 S < S_e``, where tone_e, S_e and R_e are that entry's tone, S and reach, and S is the peak's 34-bit moving sum. The difference is that of the signed tones, without wrap, as in the merge. Entries confirmed by earlier peaks of the same frame screen at once. A screened peak sets the last sighting of the entry that step 4 would pick for it to f, and does nothing else: it gives no sighting, changes no tone or S, confirms nothing and starts no entry. No counter but the peak counter counts it.
+4. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, n increments if its last sighting was before f (so an entry counts one sighting a frame, and none after a screened peak of the same frame), and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
 5. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. With a segment found the entry takes its screen, with ``E = first + ceil(sps L / 128) + 6`` for the segment's samples per symbol and ``L = 192 + P + 16 floor((P - 1) / 256)`` symbols for its payload length P. That is the burst's carrier, preamble, UW, payload and pilot blocks from the first sighting, and six frames for the start of the burst within the first sighting's frame and the tail of the four-frame sum. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
 6. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
@@ -188,6 +188,7 @@ The count alone did not keep a burst's own spectrum out. Right after the preambl
 - A burst's preamble lines and data spectrum lie within 0.675 Rs of its carrier, and each of their peaks holds a small part of its power, because a 32-symbol line shows in a four-frame sum for only a few frames and the data spectrum spreads over about 22 bins at 4,800 baud and 11 at 2,400. On the model without the screen, the sightings of the extra entries of single bursts (``model-lone-bursts``) lay at a median of 0.11 (lines) to 0.22 (data spectrum) of the carrier's S, and at most 0.52.
 - The sightings of real carriers before their confirmation in the capacity runs (grid and comb, starts within 2 and 6 frames, 101 seeds each) never fell below 0.348 of the S of a confirmed entry within reach, and 0.39 in the comb, where a BPSK carrier lies beside carriers of twice its power. A threshold of a half would cut 8% to 13% of those sightings, and one of an eighth left 10 of 54 extra entries with C sightings.
 - The entry keeps its tone and merges its own carrier until E, so a carrier hidden for three frames is not confirmed a second time, and a new burst within the merge radius of a burst still on air is not seen until E.
+- A carrier on another burst's preamble line beats with the line in its own bin, so its S can fall under the screen for a few frames. The screened peaks keep its PENDING entry from ageing, so it keeps the sightings it has.
 
 A burst that starts within reach of a confirmed one with less than a quarter of its S is screened until E. At the same rate its carrier lies in the other burst's band, where the review of the rule found it could not be demodulated (see ``design_review.rst``). A carrier between a quarter and about half of a confirmed neighbour's S that starts well after the neighbour's confirmation loses the frames of its four-frame sum's rise and fall to the screen, and can miss C. The screen also covers a 2,400-baud burst up to 3,300 Hz from a 4,800-baud one, where part of it lies outside the other's band. The screen is set from the segment table, so a burst longer than its segment's payload length is unscreened after E, and a tone first seen while allocation was disabled is IGNORED with no screen. A real burst at the power of a confirmed one or above, on its preamble line, gets one detection and one record (``model-busy-line``, below), but when it starts after the line's own entry it takes that entry's first sighting and start estimate, which can lie about 90 symbols before its carrier.
 

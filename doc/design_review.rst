@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show (R1 to R10). A second reading of the plan against the requirements found four more (R11 to R14). Every case was fixed in the specification before or during unit design. Building and checking the units then showed further faults in the specification itself (D1 to D19), which were fixed the same way unless the table says otherwise. Later changes of the loops, frame sync, detection rules, peak tests, clock gating and the UW search were reviewed in the same way before their RTL, each by one reviewer with only the requirements and the changed specification. Each row names the test or run that shows the case, and whether it is in the repository now.
+The plan of the block was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults they could show (R1 to R10). A second reading of the plan against the requirements found four more (R11 to R14). Every case was fixed in the specification before or during unit design. Building and checking the units then showed further faults in the specification itself (D1 to D19), which were fixed the same way unless the table says otherwise. Later changes of the loops, frame sync, detection rules, peak tests, the allocator's screen, clock gating and the UW search were reviewed in the same way before their RTL, each by one reviewer with only the requirements and the changed specification. Each row names the test or run that shows the case, and whether it is in the repository now.
 
 Review of the plan
 ------------------
@@ -737,6 +737,106 @@ The shoulder test was changed before its RTL so that a carrier 900 Hz from a nei
      - low
      - Text rewritten and the capacity runs measured again.
      - ``model-capacity-close``, ``-spread``, ``-two-frames``
+     - yes
+
+Review of the screen
+--------------------
+
+The allocator's screen was added before its RTL so that a burst's own preamble lines and data spectrum give no second detection. The reviewed version held a screen per busy context, with a reach of 3/4 of the symbol rate, until the context's release. The reviewer worked the cases on a floating-point stand-in of the scanner and allocator of the text, which gave 47 extra detections in 2,000 lone OQPSK bursts at 25 dB without the screen, against 25 of 1,000 in ``model-lone-bursts``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 14 5
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Exists
+   * - K1
+     - With 32 contexts busy, a 33rd 4,800-baud OQPSK burst at 25 dB is dropped and loads no screen. Its lines open PENDING entries that any sighting can complete. The stand-in gave a second confirmation in 47 of 2,000 such bursts, so one burst counts two drops, or takes a context freed in between and can end as an OK record of a carrier never sent.
+     - high
+     - Every entry confirmed while its tone lies in a segment holds the screen, TRACKED, DROPPED or IGNORED alike.
+     - ``test-allocator`` (a dropped confirmation screens)
+     - yes
+   * - K2
+     - A lone 4,800-baud burst of 256 data symbols whose context ends as NO_UW at the UW limit is released about 20 frames before the burst ends, and its data spectrum is then unscreened. The stand-in gave 14 extra detections in 12,000 such bursts.
+     - high
+     - The screen lasts to an end frame E worked out at confirmation from the first sighting and the segment's rate and payload length, and the release does not end it. The entry is freed at E and not by its last sighting.
+     - ``model-lone-bursts-no-uw`` (22 of 6,000 runs with a second detection without the screen, none with it), ``test-allocator`` (a screen outlives the release, and ends at E)
+     - yes
+   * - K3
+     - A real carrier's four-frame sum rises over 4 to 5 frames and falls over 3, and each of those frames is screened while it is below a quarter of a confirmed neighbour's S. A BPSK burst 3,450 Hz from a busy bin-centred QPSK burst of the same Eb/N0, starting 30 frames after it with C = 14, was detected in 150 to 160 of 200 stand-in runs, against 200 without the screen.
+     - high
+     - The reach is 11/16 of the symbol rate (3,300 Hz at 4,800 baud), so that case lies outside it. Within the reach the loss stays, and it is listed among the limits of the rule and in the README.
+     - none in the repository (the stand-in)
+     - no
+   * - K4
+     - A reach of 3/4 Rs goes past a burst's band (0.675 Rs). A 2,400-baud BPSK burst 3,450 Hz from a busy 4,800-baud QPSK burst at 0.30 of its power has an Es/I0 of 7.6 dB and was detected in 0 of 200 stand-in runs, against 200 without the screen.
+     - medium
+     - Reach of 11/16 Rs. A 2,400-baud burst 3,240 Hz to 3,300 Hz from a confirmed 4,800-baud one is still screened, which the text states.
+     - ``test-allocator`` (peaks at R and R + 1 at both rates)
+     - yes
+   * - K5
+     - The release follows the record's last word, so a record held in the queue or behind ``m_axis_tready_i`` kept its screen over an empty band. A 2,400-baud burst 8 dB below a burst that had ended, starting 5 ms after it while the sink held its record for 60 ms, was never detected.
+     - medium
+     - The end frame E of K2, which does not depend on the record stream.
+     - ``test-allocator`` (a screen ends at E whatever the release)
+     - yes
+   * - K6
+     - A burst first seen while allocation was disabled had no screen after allocation was enabled, so its lines and data spectrum could be allocated.
+     - medium
+     - A tone confirmed while allocation is disabled holds the screen. A tone first seen while it is disabled is IGNORED with no screen, which the text states as a limit.
+     - ``test-allocator`` (an IGNORED confirmation screens, an IGNORED first sighting does not)
+     - yes
+   * - K7
+     - "The rate of its segment" could be read as the first sighting's segment or the confirmation's, so a model and the RTL could load different reaches.
+     - medium
+     - The rate of the confirmation's segment, which also sends the init token. A 4,800-baud burst confirmed in a 2,400-baud segment gets the 2,400-baud reach, which the text states.
+     - ``test-allocator`` (a commit changes the segment's rate before confirmation)
+     - yes
+   * - K8
+     - The text did not say from which moment a screen applies within a frame, nor the widths of S and of the tone difference.
+     - low
+     - Entries confirmed by earlier peaks of the same frame screen at once. S is the peak's 34-bit sum, and the difference is that of the signed tones as in the merge.
+     - ``test-allocator`` (a weak peak after a confirmation in the same frame, S at the top of its range)
+     - yes
+   * - K9
+     - The figures of ``model-lone-bursts`` and of the capacity runs were those from before the screen, and no make target was named for the margins.
+     - low
+     - Runs repeated with the screen and the figures replaced.
+     - ``model-lone-bursts``, ``model-capacity-close``, ``-spread``, ``-two-frames``
+     - yes
+   * - K10
+     - ``model-busy-line`` was cited but did not exist.
+     - low
+     - The run was added.
+     - ``model-busy-line``
+     - yes
+   * - K11
+     - The scanner's note said the screen keeps every such peak out of the table, although lines above a quarter of the S pass. "About 22 bins" holds at 4,800 baud only.
+     - low
+     - Text corrected.
+     - none
+     - yes
+   * - K12
+     - ``interface.rst`` did not describe the screen, and nothing shows a screened peak but ``CNT_PEAKS``.
+     - low
+     - ``interface.rst`` has the outcomes under "Bursts near a confirmed burst". No counter was added, so the register map is unchanged.
+     - ``test-top-busy-line``, ``test-top-lone-line``
+     - yes
+   * - K13
+     - The reach does not wrap at +-38.4 kHz, where a burst's spectrum wraps in the complex band.
+     - low
+     - No wrap, as in the merge. Bursts lie within +-14 kHz.
+     - none
+     - yes
+   * - K14
+     - A burst that starts on a busy burst's line after the line's own entry merges into that entry and takes its first sighting, so its start sample can lie about 90 symbols before its carrier and its record is then likely NO_UW. The text claimed more than one detection and one record.
+     - low
+     - The text claims one detection and one record, and states the start estimate.
+     - ``model-busy-line``
      - yes
 
 Risk

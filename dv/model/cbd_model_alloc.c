@@ -200,7 +200,18 @@ static int peak(long long frame, int tone, long long power) {
     return CBD_ALLOC_OUT_OF_BAND;
   }
 
-  if (screened(tone, power)) return CBD_ALLOC_SCREENED;
+  /* A screened peak keeps the entry the merge would pick from ageing and does nothing else, so a
+     carrier that dips under the screen while it beats with another burst's line keeps its entry */
+  if (screened(tone, power)) {
+    for (int e = 0; e < CBD_TONES; e++) {
+      tone_entry *entry = &alloc.table[e];
+      if (entry->state != CBD_TONE_FREE && llabs((long long)tone - entry->tone) <= radius) {
+        entry->last = frame;
+        break;
+      }
+    }
+    return CBD_ALLOC_SCREENED;
+  }
 
   /* merge */
   for (int e = 0; e < CBD_TONES; e++) {
