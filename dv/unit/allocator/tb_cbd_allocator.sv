@@ -19,8 +19,10 @@ module tb_cbd_allocator;
   localparam int LineReach = 1024;  // 1,200 Hz
   localparam int ConfirmWindow = 24;  // frames from the first sighting
   localparam int SightingMax = 31;
-  localparam int ScreenReach4800 = 3072;  // 3,600 Hz
-  localparam int ScreenReach2400 = 1536;
+  localparam int ScreenReach4800 = 2816;  // 3,300 Hz
+  localparam int ScreenReach2400 = 1408;
+  localparam int BurstHead = 192;  // carrier, preamble and UW symbols
+  localparam int ScreenTail = 6;  // frames past the burst's last symbol
 
   // SETTINGS AS SOFTWARE WROTE THEM
 
@@ -89,10 +91,9 @@ module tb_cbd_allocator;
     longint    last         [ NumEntries];
     longint    estimate     [ NumEntries];
     int        rate         [ NumEntries];
+    bit        screen       [ NumEntries];
+    longint    end_frame    [ NumEntries];  // E
     bit        busy         [NumContexts];
-    int        screen_tone  [NumContexts];
-    longint    screen_power [NumContexts];
-    int        screen_rate  [NumContexts];
     int        screened_peaks;  // not a counter of the block
     int        release_ctx  [          $];
     longint    release_stamp[          $];
@@ -115,6 +116,15 @@ module tb_cbd_allocator;
       frame_base = base;
     endfunction
 
+    // Frames from the first sighting to the burst's last symbol, pilot blocks included
+    function longint burst_frames(int rate_value, int payload);
+      longint symbols;
+      longint samples;
+      symbols = BurstHead + payload + 16 * ((payload - 1) >>> 8);
+      samples = symbols * ((rate_value == 0) ? 32 : 16);
+      return (samples + 127) / 128;
+    endfunction
+
     function int lookup(int tone_value);
       for (int s = 0; s < NumSegments; s++) begin
         if (now.segment[s].enable && tone_value >= now.segment[s].low &&
@@ -125,15 +135,15 @@ module tb_cbd_allocator;
       return -1;
     endfunction
 
-    // Screen of the busy contexts
+    // Screen of the entries confirmed in a segment
     function bit screened(int tone_value, longint power_value);
-      for (int c = 0; c < NumContexts; c++) begin
+      for (int e = 0; e < NumEntries; e++) begin
         int reach;
         int distance;
-        reach = (screen_rate[c] == 0) ? ScreenReach2400 : ScreenReach4800;
-        distance = (tone_value > screen_tone[c]) ? tone_value - screen_tone[c] :
-            screen_tone[c] - tone_value;
-        if (busy[c] && distance <= reach && 4 * power_value < screen_power[c]) return 1'b1;
+        if (state[e] == Free || !screen[e]) continue;
+        reach = (rate[e] == 0) ? ScreenReach2400 : ScreenReach4800;
+        distance = (tone_value > tone[e]) ? tone_value - tone[e] : tone[e] - tone_value;
+        if (distance <= reach && 4 * power_value < power[e]) return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -157,7 +167,8 @@ module tb_cbd_allocator;
       release_ctx   = keep_ctx;
       release_stamp = keep_stamp;
       for (int e = 0; e < NumEntries; e++) begin
-        if (state[e] != Free && f - last[e] > 2) begin
+        if (state[e] == Free) continue;
+        if (screen[e] ? f > end_frame[e] : f - last[e] > 2) begin
           if (state[e] == Pending) counts.expired++;
           state[e] = Free;
         end
@@ -206,6 +217,12 @@ module tb_cbd_allocator;
         if (sightings[hit] >= needed && frame - first[hit] < ConfirmWindow) begin
           int band_now;
           band_now = lookup(tone[hit]);
+          if (band_now >= 0) begin
+            screen[hit] = 1'b1;
+            rate[hit] = now.segment[band_now].rate;
+            end_frame[hit] = first[hit] + burst_frames(rate[hit], now.segment[band_now].payload) +
+                ScreenTail;
+          end
           if (!now.alloc_enable || band_now < 0) begin
             state[hit] = Ignored;
             counts.ignored++;
@@ -222,9 +239,6 @@ module tb_cbd_allocator;
               longint start;
               state[hit] = Tracked;
               busy[ctx] = 1'b1;
-              screen_tone[ctx] = tone[hit];
-              screen_power[ctx] = power[hit];
-              screen_rate[ctx] = now.segment[band_now].rate;
               start = estimate[hit];
               if (128 * frame - 7424 > start) start = 128 * frame - 7424;
               if (start < 0) start = 0;
@@ -249,6 +263,7 @@ module tb_cbd_allocator;
           tone[e] = tone_value;
           power[e] = power_value;
           sightings[e] = 1;
+          screen[e] = 1'b0;
           near_slow[e] = 1'b0;
           for (int s = 0; s < NumSegments; s++) begin
             if (now.segment[s].enable && now.segment[s].rate == 0 &&
@@ -852,18 +867,19 @@ module tb_cbd_allocator;
     reach = LineReach + written.radius;
     add_carrier(-reach, 10, 10 + ConfirmSightingsNear2400 - 2);
     add_carrier(-reach - 1, 40, 40 + ConfirmSightings4800 - 1);
-    add_carrier(-reach, 60, 60 + ConfirmSightingsNear2400 - 1);
+    // The entry confirmed at frame 49 holds its tone to E = 135, so the tone in reach comes later
+    add_carrier(-reach, 140, 140 + ConfirmSightingsNear2400 - 1);
     // A disabled 2,400-baud segment does not count
     add_carrier(-20000, 90, 90 + ConfirmSightings4800 - 1);
     wait_frame(80);
     written.segment[2] = '{enable: 1'b0, low: -19000, high: -18000, mode: 0, rate: 0, payload: 500};
-    finish_test(110);
+    finish_test(160);
     expect_equal("detections", seen.detections, 3);
     expect_equal("expired", seen.expired, 1);
     foreach (taken[i]) begin
       case (taken[i].tone)
         -reach - 1: expect_equal("frame, out of reach", taken[i].frame, 40 + ConfirmSightings4800 - 1);
-        -reach: expect_equal("frame, in reach", taken[i].frame, 60 + ConfirmSightingsNear2400 - 1);
+        -reach: expect_equal("frame, in reach", taken[i].frame, 140 + ConfirmSightingsNear2400 - 1);
         -20000: expect_equal("frame, disabled segment", taken[i].frame, 90 + ConfirmSightings4800 - 1);
         default: fail($sformatf("tone %0d confirmed", taken[i].tone));
       endcase
@@ -1215,14 +1231,16 @@ module tb_cbd_allocator;
     add_carrier(tone_of_bin(60), 10, 30, 2);
     // Seen every third frame: expires each time
     add_carrier(tone_of_bin(70), 10, 30, 3);
-    // A tracked entry ages out without counting
+    // Tracked entries are freed after their end frames (171 and 201) without counting, and the
+    // tone is then new
     add_carrier(tone_of_bin(80), 40, 52);
+    add_peak(202, tone_of_bin(80));
     // Skipped frames age entries by the frame numbers of the markers
     add_carrier(tone_of_bin(90), 60, 61);
     for (int f = 62; f <= 63; f++) frame_skipped[f] = 1'b1;
-    finish_test(70);
+    finish_test(205);
     expect_equal("pulses of five", expiry_pulses.find(x) with (x == 5).size(), 1);
-    expect_equal("expired", seen.expired, 5 + 7 + 1);
+    expect_equal("expired", seen.expired, 5 + 7 + 1 + 1);
     expect_equal("detections", seen.detections, 2);
   endtask
 
@@ -1285,8 +1303,7 @@ module tb_cbd_allocator;
     expect_equal($sformatf("context of token %0d", index), taken[index].ctx, ctx);
   endfunction
 
-  // Reach of a 4,800-baud context, on both sides. The context's tracked entry has aged out, and
-  // its screen still holds.
+  // Reach of a 4,800-baud entry on both sides, in frames after its carrier has ended
   task automatic test_screen_reach_4800();
     counts_s expected;
     start_test("screen_reach_4800");
@@ -1307,7 +1324,7 @@ module tb_cbd_allocator;
     expect_token(0, 0, 10 + ConfirmSightings4800 - 1, 0);
   endtask
 
-  // Reach of a 2,400-baud context, which is half that of a 4,800-baud one
+  // Reach of a 2,400-baud entry, which is half that of a 4,800-baud one
   task automatic test_screen_reach_2400();
     counts_s expected;
     int tone;
@@ -1332,7 +1349,8 @@ module tb_cbd_allocator;
     expect_token(0, tone, 10 + ConfirmSightings2400 - 1, 0);
   endtask
 
-  // 4 S = S_c is not screened, 4 S = S_c - 1 is. Context 0 has S = 1001, context 1 S = 1000.
+  // 4 S = S_e is not screened, 4 S = S_e - 1 is. The entry at 15000 has S = 1001, the one at
+  // -15000 S = 1000.
   task automatic test_screen_power();
     counts_s expected;
     start_test("screen_power");
@@ -1376,15 +1394,16 @@ module tb_cbd_allocator;
     expect_token(0, 32000, 19, 0);
   endtask
 
-  // Screened peaks that would have merged into the context's own tracked entry, kept a pending
-  // entry alive and confirmed it, or started an entry of their own
+  // Screened peaks that would have merged into the confirmed entry, kept a pending entry alive
+  // and confirmed it, or started an entry of their own
   task automatic test_screen_entries();
     counts_s expected;
     start_test("screen_entries");
-    // The tracked entry takes none of them and ages out, so the strong peak at frame 41 is new
+    // The confirmed entry takes none of the weak peaks, and still holds its tone for the strong
+    // peak at frame 41
     add_carrier(0, 10, 30);
     add_carrier(100, 31, 40, 1, WeakPower);
-    add_peak(41, 0);  // expires
+    add_peak(41, 0);
     // Nine strong sightings, then the weak peaks would give the tenth
     add_carrier(2048, 46, 54);
     add_carrier(2048 + 100, 55, 57, 1, WeakPower);  // the entry expires at frame 57
@@ -1394,14 +1413,14 @@ module tb_cbd_allocator;
     expected = no_events();
     expected.peaks = 21 + 10 + 1 + 9 + 3 + 16;
     expected.detections = 1;
-    expected.merges = 20 + 8;
-    expected.expired = 2;
+    expected.merges = 20 + 1 + 8;
+    expected.expired = 1;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 10 + 3 + 16);
     expect_equal("tokens", taken.size(), 1);
   endtask
 
-  // The context screens from its confirming peak on, so the later bins of that frame are screened
+  // The entry screens from its confirming peak on, so the later bins of that frame are screened
   // and the earlier ones are not
   task automatic test_screen_same_frame();
     counts_s expected;
@@ -1422,51 +1441,56 @@ module tb_cbd_allocator;
     expect_token(0, 4000, confirm, 0);
   endtask
 
-  // A release stamped at the tick of frame 40 ends context 0's screen for the peaks of frame 40,
-  // one stamped a sample later ends context 1's for frame 41. Each weak tone is then confirmed
-  // on the released context, whose new screen is its own.
+  // Releases stamped at the tick of frame 30 and one sample later free contexts 0 and 1 for
+  // frames 30 and 31, and their entries screen on to E = 42 (payload 16). The weak tones are new
+  // from frame 43 and are confirmed on the released contexts.
   task automatic test_screen_release();
     counts_s expected;
     longint stamp;
     start_test("screen_release");
+    written.segment[0].payload = 16;
     add_carrier(8000, 10, 19);  // context 0
     add_carrier(-8000, 10, 19);  // context 1
     add_carrier(10000, 22, 60, 1, WeakPower);
     add_carrier(-10000, 22, 60, 1, WeakPower);
-    stamp = 128 * (frame_base + 40) + 255;
+    stamp = 128 * (frame_base + 30) + 255;
     manual_ctx.push_back(0);
     manual_count.push_back(stamp);
     manual_ctx.push_back(1);
     manual_count.push_back(stamp + 1);
-    // Within the old screen of context 0 but outside its new one
+    // Within the ended screen of the entry at 8000 but outside the new one at 10000
     add_peak(55, 6000, 100);  // expires
-    add_peak(56, 12500, 2);  // within its new one
+    add_peak(56, 12500, 2);  // within the new one
+    wait_frame(30);
+    repeat (40) @(posedge clk);
+    expect_equal("context 0 busy after marker 30", busy[0], 0);
+    expect_equal("context 1 busy after marker 30", busy[1], 1);
     finish_test(70);
     expect_equal("stamp of context 0", release_stamps[0], stamp);
     expect_equal("stamp of context 1", release_stamps[1], stamp + 1);
     expected = no_events();
     expected.peaks = 20 + 2 * 39 + 2;
     expected.detections = 4;
-    expected.merges = 18 + 20 + 19;
+    expected.merges = 18 + 2 * 17;
     expected.expired = 1;
     expect_events(expected);
-    expect_equal("model screened", model.screened_peaks, 18 + 19 + 1);
+    expect_equal("model screened", model.screened_peaks, 2 * 21 + 1);
     expect_equal("tokens", taken.size(), 4);
-    expect_token(2, 10000, 40 + ConfirmSightings4800 - 1, 0);
-    expect_token(3, -10000, 41 + ConfirmSightings4800 - 1, 1);
+    expect_token(2, 10000, 43 + ConfirmSightings4800 - 1, 0);
+    expect_token(3, -10000, 43 + ConfirmSightings4800 - 1, 1);
   endtask
 
-  // Two contexts whose reaches overlap. A peak is screened by a context only when it lies in that
-  // context's own reach and below a quarter of that context's own S.
+  // Two entries whose reaches overlap. A peak is screened by an entry only when it lies in that
+  // entry's reach and below a quarter of that entry's S.
   task automatic test_screen_two_contexts();
     counts_s expected;
     start_test("screen_two_contexts");
     add_carrier(2000, 10, 19, 1, 1200);  // context 0
     add_carrier(-2000, 10, 19, 1, 4000);  // context 1
-    add_peak(24, 0, 300);  // in both reaches, screened by context 1
-    add_peak(28, 4500, 500);  // in the reach of context 0 only, expires
+    add_peak(24, 0, 300);  // in both reaches, screened by the entry at -2000
+    add_peak(28, 4500, 500);  // in the reach of the entry at 2000 only, expires
     add_peak(32, 4500, 299);
-    add_peak(36, -4500, 500);  // in the reach of context 1 only
+    add_peak(36, -4500, 500);  // in the reach of the entry at -2000 only
     add_peak(40, 0, 1000);  // expires
     finish_test(50);
     expected = no_events();
@@ -1480,7 +1504,7 @@ module tb_cbd_allocator;
     expect_token(1, -2000, 19, 1);
   endtask
 
-  // The reach follows the context's rate, whatever the rate of the peak's segment
+  // The reach follows the entry's rate, whatever the rate of the peak's segment
   task automatic test_screen_mixed_rates();
     counts_s expected;
     start_test("screen_mixed_rates");
@@ -1529,7 +1553,7 @@ module tb_cbd_allocator;
   endtask
 
   // Weak preamble lines are screened. A burst that starts on the upper line with exactly a
-  // quarter of the busy context's S is confirmed, and one just below a quarter on the lower line
+  // quarter of the confirmed entry's S is confirmed, and one just below a quarter on the lower line
   // is screened for as long as it lasts.
   task automatic test_screen_line_burst();
     counts_s expected;
@@ -1559,8 +1583,8 @@ module tb_cbd_allocator;
     counts_s expected;
     start_test("screen_counters");
     add_carrier(28000, 10, 19);
-    // 48 entries from frame 25 to 27
-    for (int i = 0; i < NumEntries; i++) add_carrier(tone_of_bin(-96 + 4 * i), 25, 27);
+    // The confirmed entry and 47 new ones fill the table from frame 25 to 27
+    for (int i = 0; i < NumEntries - 1; i++) add_carrier(tone_of_bin(-96 + 4 * i), 25, 27);
     add_peak(26, 26000, WeakPower);
     add_peak(27, 26000);  // tone full
     add_peak(36, 26000, WeakPower);
@@ -1570,33 +1594,252 @@ module tb_cbd_allocator;
     written.alloc_enable = 1'b0;  // from frame 34
     finish_test(50);
     expected = no_events();
-    expected.peaks = 10 + 3 * NumEntries + 5;
+    expected.peaks = 10 + 3 * (NumEntries - 1) + 5;
     expected.detections = 1;
-    expected.merges = 9 + 2 * NumEntries;
+    expected.merges = 9 + 2 * (NumEntries - 1);
     expected.out_of_band = 1;
     expected.ignored = 1;
-    expected.expired = NumEntries;
+    expected.expired = NumEntries - 1;
     expected.tone_full = 1;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 2);
   endtask
 
-  // A detection that finds no free context has no screen
+  // A detection that finds no free context screens to its end frame like any other. With payload
+  // 16, E = first + 32: 42 for the tracked entries and 52 for the dropped one.
   task automatic test_screen_dropped();
     counts_s expected;
     start_test("screen_dropped");
+    written.segment[0].payload = 16;
     for (int i = 0; i < NumContexts; i++) add_carrier(tone_of_bin(-48 + 3 * i), 10, 19, 1, 100);
     add_carrier(20000, 20, 29, 1, 10000);  // dropped
-    add_carrier(22000, 30, 39, 1, 100);  // dropped as well
+    add_carrier(22000, 30, 39, 1, 100);
+    add_peak(52, 22000, 100);
+    add_peak(53, 22000, 100);  // expires
+    finish_test(60);
+    expected = no_events();
+    expected.peaks = 10 * NumContexts + 10 + 10 + 2;
+    expected.detections = NumContexts + 1;
+    expected.merges = 9 * NumContexts + 9;
+    expected.drops = 1;
+    expected.expired = 1;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 10 + 1);
+    expect_equal("tokens", taken.size(), NumContexts);
+  endtask
+
+  // The screen outlives the release and ends exactly at E, at 4,800 baud. Payload 256 has no
+  // pilot block, E = first + 16 * 448 / 128 + 6 = first + 62. Payload 513 has two,
+  // E = first + ceil(16 * 737 / 128) + 6 = first + 99.
+  task automatic test_screen_end_4800();
+    counts_s expected;
+    start_test("screen_end_4800");
+    written.segment[0] = '{enable: 1'b1, low: -30000, high: -1, mode: 0, rate: 1, payload: 256};
+    written.segment[1] = '{enable: 1'b1, low: 0, high: 30000, mode: 1, rate: 1, payload: 513};
+    add_carrier(10000, 10, 19);  // context 0, E = 109
+    add_carrier(-10000, 10, 19);  // context 1, E = 72
+    manual_ctx.push_back(0);
+    manual_count.push_back(128 * (frame_base + 24) + 10);
+    manual_ctx.push_back(1);
+    manual_count.push_back(128 * (frame_base + 24) + 20);
+    add_peak(30, 8000, WeakPower);
+    add_peak(109, 8000, WeakPower);
+    add_peak(110, 8000, WeakPower);  // expires
+    add_peak(30, -8000, WeakPower);
+    add_peak(72, -8000, WeakPower);
+    add_peak(73, -8000, WeakPower);  // expires
+    finish_test(120);
+    expected = no_events();
+    expected.peaks = 20 + 6;
+    expected.detections = 2;
+    expected.merges = 18;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 4);
+    expect_equal("busy contexts", $countones(busy), 0);
+    expect_token(0, 10000, 10 + ConfirmSightings4800 - 1, 0);
+    expect_token(1, -10000, 10 + ConfirmSightings4800 - 1, 1);
+  endtask
+
+  // The same at 2,400 baud. Payload 257 has one pilot block,
+  // E = first + ceil(32 * 465 / 128) + 6 = first + 123. Payload 1 gives
+  // E = first + ceil(32 * 193 / 128) + 6 = first + 55.
+  task automatic test_screen_end_2400();
+    counts_s expected;
+    start_test("screen_end_2400");
+    written.segment[0] = '{enable: 1'b1, low: -30000, high: -1, mode: 0, rate: 0, payload: 1};
+    written.segment[1] = '{enable: 1'b1, low: 0, high: 30000, mode: 2, rate: 0, payload: 257};
+    add_carrier(10000, 10, 25);  // context 0, E = 133
+    add_carrier(-10000, 10, 25);  // context 1, E = 65
+    manual_ctx.push_back(0);
+    manual_count.push_back(128 * (frame_base + 30));
+    manual_ctx.push_back(1);
+    manual_count.push_back(128 * (frame_base + 30) + 1);
+    add_peak(35, 9000, WeakPower);
+    add_peak(133, 9000, WeakPower);
+    add_peak(134, 9000, WeakPower);  // expires
+    add_peak(35, -9000, WeakPower);
+    add_peak(65, -9000, WeakPower);
+    add_peak(66, -9000, WeakPower);  // expires
+    finish_test(145);
+    expected = no_events();
+    expected.peaks = 32 + 6;
+    expected.detections = 2;
+    expected.merges = 30;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 4);
+    expect_equal("busy contexts", $countones(busy), 0);
+    expect_token(0, 10000, 10 + ConfirmSightings2400 - 1, 0);
+    expect_token(1, -10000, 10 + ConfirmSightings2400 - 1, 1);
+  endtask
+
+  // E and the reach come from the segment at the confirmation. First seen at 4,800 baud with
+  // payload 1000 (E would be first + 161), the entry is confirmed at 2,400 baud with payload 16:
+  // E = first + 32 * 208 / 128 + 6 = first + 58.
+  task automatic test_screen_end_commit();
+    counts_s expected;
+    start_test("screen_end_commit");
+    add_carrier(4000, 10, 19);  // E = 68
+    add_peak(30, 4000 + ScreenReach2400, WeakPower);
+    add_peak(32, 4000 + ScreenReach2400 + 1, WeakPower);  // expires
+    add_peak(68, 4000 - ScreenReach2400, WeakPower);
+    add_peak(69, 4000 - ScreenReach2400, WeakPower);  // expires
+    wait_frame(14);
+    written.segment[0].rate = 0;  // from frame 15
+    written.segment[0].payload = 16;
+    finish_test(80);
+    expected = no_events();
+    expected.peaks = 10 + 4;
+    expected.detections = 1;
+    expected.merges = 9;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+    expect_token(0, 4000, 10 + ConfirmSightings4800 - 1, 0);
+    if (taken.size() != 0) begin
+      expect_equal("rate", taken[0].rate, 0);
+      expect_equal("payload", taken[0].payload, 16);
+    end
+  endtask
+
+  // An entry confirmed while allocation is disabled screens to E = 42 (payload 16) and keeps its
+  // tone, so its carrier is never allocated before then. An entry ignored from its first sighting
+  // has no screen.
+  task automatic test_screen_ignored();
+    counts_s expected;
+    start_test("screen_ignored");
+    written.segment[0].payload = 16;
+    add_carrier(10000, 10, 19);  // confirmed while disabled
+    add_carrier(-10000, 20, 29);  // first seen while disabled
+    add_peak(25, 12000, WeakPower);
+    add_peak(27, -12000, WeakPower);  // ignored
+    add_peak(42, 12000, WeakPower);
+    add_peak(43, 12000, WeakPower);  // expires
+    // Merges with the ignored entry to frame 42, then a new tone that expires
+    add_carrier(10000, 35, 44);
+    wait_frame(14);
+    written.alloc_enable = 1'b0;  // from frame 15
+    wait_frame(34);
+    written.alloc_enable = 1'b1;  // from frame 35
     finish_test(50);
     expected = no_events();
-    expected.peaks = 10 * NumContexts + 20;
-    expected.detections = NumContexts + 2;
-    expected.merges = 9 * NumContexts + 18;
-    expected.drops = 2;
+    expected.peaks = 10 + 10 + 4 + 10;
+    expected.merges = 9 + 9 + 8 + 1;
+    expected.ignored = 3;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+    expect_equal("tokens", taken.size(), 0);
+  endtask
+
+  // An entry whose tone has left every segment by its confirmation is ignored with no screen and
+  // is freed three frames after its last sighting
+  task automatic test_screen_out_of_band();
+    counts_s expected;
+    start_test("screen_out_of_band");
+    written.segment[0] = '{enable: 1'b1, low: -30000, high: 10000, mode: 0, rate: 1, payload: 16};
+    written.segment[1] = '{enable: 1'b1, low: 14000, high: 16000, mode: 2, rate: 1, payload: 16};
+    add_carrier(14600, 10, 14);
+    add_carrier(14400, 15, 19);  // merges, and the entry's tone stays 14600
+    add_peak(21, 14000, WeakPower);  // expires
+    add_peak(22, 14450);  // expires
+    wait_frame(14);
+    written.segment[1].high = 14500;  // from frame 15
+    finish_test(30);
+    expected = no_events();
+    expected.peaks = 10 + 2;
+    expected.merges = 9;
+    expected.ignored = 1;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 0);
+  endtask
+
+  // A confirmed entry holds its tone to E = 42 (payload 16) through gaps of more than two frames
+  // in its sightings, so its frequency merges, and is a new tone from frame 43
+  task automatic test_screen_gap();
+    counts_s expected;
+    start_test("screen_gap");
+    written.segment[0].payload = 16;
+    add_carrier(5000, 10, 19);
+    add_peak(25, 5000);
+    add_peak(42, 5100);
+    add_carrier(5000, 43, 52);
+    finish_test(60);
+    expected = no_events();
+    expected.peaks = 10 + 2 + 10;
+    expected.detections = 2;
+    expected.merges = 9 + 2 + 9;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 0);
+    expect_token(0, 5000, 10 + ConfirmSightings4800 - 1, 0);
+    expect_token(1, 5000, 43 + ConfirmSightings4800 - 1, 1);
+  endtask
+
+  // Tracked and dropped entries fill the table to their end frame, E = 42 (payload 16), and a new
+  // tone finds it full until then
+  task automatic test_screen_table_full();
+    counts_s expected;
+    start_test("screen_table_full");
+    written.segment[0].payload = 16;
+    for (int i = 0; i < NumEntries; i++) add_carrier(tone_of_bin(-72 + 3 * i), 10, 19);
+    add_peak(25, 25000);  // tone full
+    add_peak(42, 25000);  // tone full
+    add_peak(43, 25000);  // expires
+    finish_test(50);
+    expected = no_events();
+    expected.peaks = 10 * NumEntries + 3;
+    expected.detections = NumEntries;
+    expected.merges = 9 * NumEntries;
+    expected.drops = NumEntries - NumContexts;
+    expected.expired = 1;
+    expected.tone_full = 2;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 0);
     expect_equal("tokens", taken.size(), NumContexts);
+  endtask
+
+  // E across the wrap of the 32-bit frame index, which reaches 2^32 at relative frame 40. The
+  // entry is confirmed at frame 29 and screens and merges to E = 52 (payload 16).
+  task automatic test_screen_wrap();
+    counts_s expected;
+    start_test("screen_wrap", (longint'(1) << 39) - 128 * 40);
+    written.segment[0].payload = 16;
+    add_carrier(3000, 20, 29);
+    add_peak(45, 3000);
+    add_peak(50, 5000, WeakPower);
+    add_peak(52, 1000, WeakPower);
+    add_peak(53, 1000, WeakPower);  // expires
+    finish_test(60);
+    expected = no_events();
+    expected.peaks = 10 + 4;
+    expected.detections = 1;
+    expected.merges = 9 + 1;
+    expected.expired = 1;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+    expect_token(0, 3000, 20 + ConfirmSightings4800 - 1, 0);
   endtask
 
   // Random carriers, noise peaks, releases, setting changes and skipped frames
@@ -1634,11 +1877,13 @@ module tb_cbd_allocator;
         add_peak(f, tone + $urandom_range(200) - 100, longint'($urandom) << $urandom_range(2));
       end
     end
-    // A storm of more bursts than contexts, at the largest S, which no screen holds back
-    for (int n = 0; n < 40; n++) begin
+    // A storm of more bursts than contexts, at the largest S, which no screen holds back. Entries
+    // confirmed earlier hold their tones to their end frames and take some of the storm's tones,
+    // so it has 48 of them.
+    for (int n = 0; n < 48; n++) begin
       int first;
       first = frames / 2 + $urandom_range(4);
-      add_carrier(tone_of_bin(-120 + 6 * n) + $urandom_range(100), first, first + 20, 1,
+      add_carrier(tone_of_bin(-120 + 5 * n) + $urandom_range(100), first, first + 20, 1,
                   (longint'(1) << cbd_pkg::PowerW) - 1);
     end
     for (int f = 5; f < frames; f++) begin
@@ -1707,6 +1952,14 @@ module tb_cbd_allocator;
       "screen_line_burst",
       "screen_counters",
       "screen_dropped",
+      "screen_end_4800",
+      "screen_end_2400",
+      "screen_end_commit",
+      "screen_ignored",
+      "screen_out_of_band",
+      "screen_gap",
+      "screen_table_full",
+      "screen_wrap",
       "random"
   };
 
@@ -1744,6 +1997,14 @@ module tb_cbd_allocator;
       "screen_line_burst":   test_screen_line_burst();
       "screen_counters":     test_screen_counters();
       "screen_dropped":      test_screen_dropped();
+      "screen_end_4800":     test_screen_end_4800();
+      "screen_end_2400":     test_screen_end_2400();
+      "screen_end_commit":   test_screen_end_commit();
+      "screen_ignored":      test_screen_ignored();
+      "screen_out_of_band":  test_screen_out_of_band();
+      "screen_gap":          test_screen_gap();
+      "screen_table_full":   test_screen_table_full();
+      "screen_wrap":         test_screen_wrap();
       "random":              test_random(400);
       default:               $fatal(1, "tb_cbd_allocator: no test named %s", name);
     endcase
