@@ -14,7 +14,7 @@ ALLOCATOR_SCREEN_TESTS := screen_reach_4800 screen_reach_2400 screen_power scree
 	screen_entries screen_same_frame screen_release screen_two_contexts screen_mixed_rates \
 	screen_rate_commit screen_line_burst screen_counters screen_dropped screen_end_4800 \
 	screen_end_2400 screen_end_commit screen_ignored screen_out_of_band screen_gap \
-	screen_table_full screen_wrap random
+	screen_table_full screen_wrap screen_refresh random
 
 allocator_comma := ,
 allocator_space := $(subst ,, )

@@ -186,10 +186,6 @@ module tb_cbd_allocator;
         counts.out_of_band++;
         return;
       end
-      if (screened(tone_value, power_value)) begin
-        screened_peaks++;
-        return;
-      end
       hit = -1;
       for (int e = 0; e < NumEntries; e++) begin
         int distance;
@@ -198,6 +194,12 @@ module tb_cbd_allocator;
           hit = e;
           break;
         end
+      end
+      // A screened peak only refreshes the last sighting of the entry the merge would pick
+      if (screened(tone_value, power_value)) begin
+        screened_peaks++;
+        if (hit >= 0) last[hit] = frame;
+        return;
       end
       if (hit >= 0) begin
         int needed;
@@ -1917,6 +1919,33 @@ module tb_cbd_allocator;
     end
   endtask
 
+  // Screened peaks keep the pending entry the merge would pick from ageing, and give it no
+  // sighting. Tone 2000 is sighted in frames 30 to 36, screened in 37 to 40 and sighted again from
+  // 41, so it reaches ten sightings in frame 43. In frame 59 a screened peak in a lower bin comes
+  // before the sighting of tone -2000, which then gives no sighting, so that tone is confirmed in
+  // frame 60 and not 59.
+  task automatic test_screen_refresh();
+    counts_s expected;
+    start_test("screen_refresh");
+    written.segment[0].payload = 2048;
+    add_carrier(0, 10, 19);  // screens to far past frame 60
+    add_carrier(2000, 30, 36);
+    add_carrier(2000, 37, 40, 1, WeakPower);
+    add_carrier(2000, 41, 43);
+    add_carrier(-2000, 50, 60);
+    add_peak(59, -2200, WeakPower);
+    finish_test(70);
+    expected = no_events();
+    expected.peaks = 10 + 14 + 12;
+    expected.detections = 3;
+    expected.merges = 9 + 9 + 10;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 4 + 1);
+    expect_token(0, 0, 19, 0);
+    expect_token(1, 2000, 43, 1);
+    expect_token(2, -2000, 60, 2);
+  endtask
+
   // TEST LIST
 
   const string AllTests[] = '{
@@ -1960,6 +1989,7 @@ module tb_cbd_allocator;
       "screen_gap",
       "screen_table_full",
       "screen_wrap",
+      "screen_refresh",
       "random"
   };
 
@@ -2004,6 +2034,7 @@ module tb_cbd_allocator;
       "screen_out_of_band":  test_screen_out_of_band();
       "screen_gap":          test_screen_gap();
       "screen_table_full":   test_screen_table_full();
+      "screen_refresh":      test_screen_refresh();
       "screen_wrap":         test_screen_wrap();
       "random":              test_random(400);
       default:               $fatal(1, "tb_cbd_allocator: no test named %s", name);
