@@ -742,7 +742,7 @@ The shoulder test was changed before its RTL so that a carrier 900 Hz from a nei
 Review of the screen
 --------------------
 
-The allocator's screen was added before its RTL so that a burst's own preamble lines and data spectrum give no second detection. The reviewed version held a screen per busy context, with a reach of 3/4 of the symbol rate, until the context's release. The reviewer worked the cases on a floating-point stand-in of the scanner and allocator of the text, which gave 47 extra detections in 2,000 lone OQPSK bursts at 25 dB without the screen, against 25 of 1,000 in ``model-lone-bursts``.
+The allocator's screen was added before its RTL so that a burst's own preamble lines and data spectrum give no second detection. The reviewed version held a screen per busy context, with a reach of 3/4 of the symbol rate, until the context's release. The reviewer worked the cases on a floating-point stand-in of the scanner and allocator of the text, which gave 47 extra detections in 2,000 lone OQPSK bursts at 25 dB without the screen, against 25 of 1,000 in ``model-lone-bursts``. The fixes of K1 to K14 went through a second review (K15 to K23), whose reviewer had the revised text and a list of the first review's faults.
 
 .. list-table::
    :header-rows: 1
@@ -837,6 +837,60 @@ The allocator's screen was added before its RTL so that a burst's own preamble l
      - low
      - The text claims one detection and one record, and states the start estimate.
      - ``model-busy-line``
+     - yes
+   * - K15
+     - Second review. A tone first seen while allocation is disabled is IGNORED and never sighted C times, so it took no screen. With allocation enabled during its carrier, its lines and data spectrum start unscreened entries, which can be allocated and end as records of a carrier never sent.
+     - high
+     - An IGNORED entry with no screen counts its sightings as a PENDING one does and takes its screen at its C-th sighting within 24 frames, staying IGNORED with no counter.
+     - ``test-allocator`` (a tone first seen while allocation is disabled screens after C sightings)
+     - yes
+   * - K16
+     - A tone that has left every segment at its confirmation took no screen. A carrier at +13,990 Hz with segments up to +14,000 Hz can have its strongest sighting pushed out of band by the interpolation bias, and its lines and data spectrum then lie in the segment unscreened.
+     - high
+     - Such an entry takes the screen with its own rate (that of its first sighting) and the longest payload, P = 2,048.
+     - ``test-allocator`` (an out-of-band confirmation screens)
+     - yes
+   * - K17
+     - Merging every peak into a confirmed entry until E hides later bursts on its tone. At 2,400 baud with a payload length of 2,048, a carrier that stops after 300 data symbols leaves about 0.8 s in which a new burst within 450 Hz is never detected, and a burst following another on the same tone at 4,800 baud loses 7 frames and at 6 dB with C = 14 is never confirmed.
+     - high
+     - A confirmed entry takes merges only until M, six frames after its carrier, and from then on only screens.
+     - ``test-allocator`` (a tone on a confirmed entry's frequency after M starts an entry of its own)
+     - yes
+   * - K18
+     - The text put the loss of a carrier beside a confirmed neighbour at a quarter to a half of its S. With C = 14 at 4,800 baud, a carrier below about a third of the neighbour's S passes the screen in only 12 or 13 of its 20 frames in the reviewer's noiseless model, so it is never confirmed.
+     - medium
+     - The limit is stated from a third of the neighbour's S, with C = 14 and C = 10 given apart. Not screening the peaks of an existing PENDING entry would bring the lines' entries back (6 of 12,000 lone bursts on the model), so that was not taken.
+     - none in the repository (the reviewer's noiseless model)
+     - no
+   * - K19
+     - The text gave no widths for E, M and the counts behind them, or how ``f > E`` behaves at the wrap of the frame index, although an entry can now live 594 frames, and the bank table still gave the tone entry's old width.
+     - medium
+     - The RTL holds frames left to E and M as counts stepped with the frame marker, as it steps the last sighting and the age. The bank table gives the new width.
+     - ``test-allocator`` (E across the wrap of the frame index)
+     - yes
+   * - K20
+     - An entry begun before its own carrier, as when a burst merges into another burst's line entry, ends its screen early by as much, up to 14 frames for the start estimate of about 90 symbols the text cites.
+     - low
+     - Stated among the limits.
+     - ``model-busy-line``
+     - yes
+   * - K21
+     - The reach lies only 60 Hz (4,800 baud) and 30 Hz (2,400) outside a burst's band, against an error of the frozen tone of up to 34.5 Hz and a ramp of up to 98 Hz over a long burst.
+     - low
+     - Kept. The data spectrum at its band edge holds little power, and a wider reach screens more real neighbours (K3, K4). ``model-lone-bursts`` gives no second detection in 48,000 runs, which have no ramp.
+     - ``model-lone-bursts``
+     - yes
+   * - K22
+     - Dropped and ignored entries now stay until E, so with 32 bursts tracked and 16 dropped on air, a context freed by an early NO_UW record finds no free entry for a new tone, which counts only in ``CNT_TONE_FULL``.
+     - low
+     - Stated among the limits.
+     - ``test-allocator`` (a table full of screened entries)
+     - yes
+   * - K23
+     - Text: "not detected until the end frame" read as a later detection, which often never comes, the outcome for a burst longer than its segment's payload length was only in ``architecture.rst``, "its S" was ambiguous, and sps was not given next to the formula for E.
+     - low
+     - Text rewritten in both notes.
+     - none
      - yes
 
 Risk

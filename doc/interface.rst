@@ -185,7 +185,7 @@ The scanner and the allocator work frame by frame. The tick of frame f is the cy
 - Every per-burst setting is copied into the context at allocation: the segment's mode, rate and payload length, ``UW``, ``PILOT``, ``SYNC_THR``, ``UW_LIMIT`` and the loop gains of the burst's rate. A later write never changes a burst in flight.
 - Segment words go to a shadow copy. A write to ``SEG_COMMIT`` copies all four shadow entries to the active table at once. Detections use the active table of their frame's tick.
 - ``GUARD`` enters the start estimate when a tone is first seen.
-- Clearing allocation enable lets busy contexts finish. New tones seen while it is clear are ignored for as long as they are seen, and pending tones confirmed while it is clear are ignored until the end frame of their burst (``architecture.rst``, Allocator). Neither is allocated later. Clearing scanner enable stops frame processing from the next tick. Setting it again restarts the learning period.
+- Clearing allocation enable lets busy contexts finish. New tones seen while it is clear, and pending tones confirmed while it is clear, are ignored and never allocated later. Their entries stay until they age out, or until the end frame of their burst once they have been sighted C times (``architecture.rst``, Allocator). Clearing scanner enable stops frame processing from the next tick. Setting it again restarts the learning period.
 
 PSLVERR
 ~~~~~~~
@@ -255,9 +255,9 @@ This is a limit of the scanner's resolution. At 300 Hz one burst is always lost.
 Bursts near a confirmed burst
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A tone confirmed in a segment screens peaks until the end frame of the burst that its segment describes (``architecture.rst``, Allocator). A screened peak lies within 11/16 of the confirmed burst's symbol rate of its tone (3,300 Hz at 4,800 baud, 1,650 Hz at 2,400) and holds less than a quarter of its S. It counts in ``CNT_PEAKS`` alone. The outcomes are:
+A tone sighted C times (confirmed, or ignored while allocation is disabled) screens peaks until the end frame of the burst that its segment describes (``architecture.rst``, Allocator). A screened peak lies within 11/16 of the confirmed burst's symbol rate of its tone (3,300 Hz at 4,800 baud, 1,650 Hz at 2,400) and has a four-frame sum below a quarter of the confirmed tone's strongest one. It counts in ``CNT_PEAKS`` alone. The outcomes are:
 
-- A burst's own preamble lines and data spectrum give no detection while it is screened, whether the burst has a context, was dropped or was confirmed while allocation was disabled, and whatever its record.
-- A burst that starts within that reach with less than about a quarter of the confirmed burst's carrier power is not detected until the end frame, and no counter records the loss.
-- A burst within the merge radius of a confirmed one merges into its entry and is not detected until the end frame.
+- A burst's own preamble lines and data spectrum give no detection while it is screened, whether the burst has a context, was dropped or was ignored, and whatever its record.
+- A burst that starts within that reach with less than about a quarter of the confirmed burst's carrier power is not detected while it is screened, and no counter records the loss.
+- A burst within the merge radius of a confirmed one before the end of that one's carrier merges into its entry and is not detected.
 - A burst at the confirmed burst's carrier power or above, on its preamble line, gets exactly one detection and one record. While the two bursts overlap, the status and payload of both records are not specified.

@@ -109,9 +109,15 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``model-line-segment``
      - a 2,400-baud burst 1,000 Hz above a 4,800-baud segment, with free contexts and with all 32 busy, 10 seeds each
      - one record on the carrier, or exactly one detection and one drop more than without the burst
-   * - ``model-lone-bursts`` (known issue)
-     - one burst at a time through the whole model at a random frequency within 13 kHz of the band centre, with random start, timing and phase and a payload of 256 symbols, in four segments of its own mode and rate from -14.5 kHz to 14.5 kHz, every mode at 4,800 and 2,400 baud at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case (about 95 CPU seconds)
-     - exactly one detection and one record within 450 Hz of the carrier per burst, no drop. At 4,800 baud 51 of 6,000 runs give a second detection (25 of 1,000 for OQPSK at 25 dB), and every run at 2,400 baud passes
+   * - ``model-lone-bursts``
+     - one burst at a time through the whole model at a random frequency within 13 kHz of the band centre, with random start, timing and phase and a payload of 256 symbols, in four segments of its own mode and rate from -14.5 kHz to 14.5 kHz, every mode at 4,800 and 2,400 baud at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case (about 60 CPU seconds)
+     - exactly one detection and one record within 450 Hz of the carrier per burst, no drop. Every run passes, and so do the 48,000 runs with ``LONE_BURST_RUNS=4000``. Without the screen of ``architecture.rst`` (Allocator) 51 of the 6,000 runs at 4,800 baud gave a second detection
+   * - ``model-lone-bursts-no-uw``
+     - the same bursts, 500 runs per case, with a ``UW`` setting that the bursts do not carry, so that every context ends as NO_UW at the UW limit while its burst is still on air (about 50 CPU seconds)
+     - exactly one detection and one record within 450 Hz of the carrier per burst, no drop. Every run passes. Without the screen 22 of the 3,000 runs at 4,800 baud gave a second detection, and with a screen that ended at the release 3 of 6,000
+   * - ``model-busy-line`` (known issue)
+     - a burst A of 16 data symbols at 12 dB and a burst B of 64 on A's upper or lower preamble line (A's tone plus or minus Rs/2, within 0.2 bin), B starting from six frames before A's line to eight frames after its start in steps of two, B at 0, 6 and 10 dB above A and 6 dB below, two segments split midway, every mode at both rates, 12 seeds per step and line (192 runs per case), and the case of R11 in ``design_review.rst`` on 400 noise seeds (about 25 CPU seconds)
+     - each burst one detection and one record by its frequency, no other record, no drop, no context busy at the end, B 6 dB below A at most one record. The bursts lie in each other's band, so status and payload are reported and not checked. 5 of 5,008 runs fail, all OQPSK at 2,400 baud with B starting late: B's bin has been near a passing bin since A's start, so its floor thaws at the freeze limit and B sinks into it (README). Without the screen 101 runs failed
    * - ``scanner-neighbour``
      - a carrier at Eb/N0 of 6 dB starting at L = 16, 900 Hz and 1,200 Hz from a tone 10 dB and 20 dB stronger that was on through learning (10 trials each), and the carrier segment of a BPSK burst starting at L = 16 together with QPSK carrier segments of twice its power 900 Hz below, above or on both sides, all at the same offset from their bin centres, swept from -0.5 to 0.5 bin in steps of 0.05 bin and at 0.14 bin either way, at Eb/N0 of 15 dB and 6 dB (100 trials each), and two tones 20 dB above that carrier level at bins 39.55 and 46.45 from L = 16 (40 trials of 196 frames)
      - a peak in at least C = 10 frames in every trial. The fewest are 13, 13 and 15 frames beside the tones and 11 beside the neighbours of twice the power. No peak at bins 41 to 45 between the two tones
@@ -140,8 +146,8 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - FFT output, power, moving sums, floor, hot count, tests and tones bin by bin against the model
      - single tones, band edge, noise, adjacent-bin tones, 32 carriers, modulated 4,800-baud burst, steady CW, settings changed at ticks, and a carrier 0.12 bin from its bin centre with a neighbour of twice its power 900 Hz below it, with its mirror above, each of which must be a peak in at least 14 of its 18 full-sum frames
    * - ``test-allocator``
-     - 33rd burst, preamble lines, a burst on a busy context's line, 32 carriers, allocation enable mid-carrier, out of band, segment commit, release rule, expiry, full table, start clamp
-     - every tone state and transition
+     - 33rd burst, preamble lines, a burst on a busy context's line, 32 carriers, allocation enable mid-carrier, out of band, segment commit, release rule, expiry, full table, start clamp, and the screen: reach at R and R + 1 at both rates, ``4 S`` at and one below S, S at the top of its range, a screened peak that would have merged, confirmed or started an entry and instead keeps the merge's entry from ageing with no sighting, a confirmation followed by a weak peak in the same frame, the end frame E at E and E + 1 with zero to two pilot blocks, a screen outliving the release, DROPPED and IGNORED confirmations, an out-of-band confirmation with no screen, overlapping screens, mixed rates, a commit before confirmation, a table full of screened entries, and the random run
+     - every tone state and transition, each screen boundary
    * - ``formal-allocator``
      - ownership proof on a 4-context build by k-induction (depth 6)
      - one owner per context, tracked contexts busy, detections equal records plus drops plus busy
@@ -250,6 +256,12 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
    * - ``test-top-shoulder-neighbour``
      - noise of 40 LSB rms per component, the reset values of the scanner settings and ``GUARD``, four segments with payloads of 64 (-14,400 to -9,486 Hz QPSK and -9,486 to -4,800 Hz BPSK at 2,400 baud, 4,800 to 9,486 Hz BPSK and 9,486 to 14,400 Hz OQPSK at 4,800 baud), and four bursts at Eb/N0 of 15 dB, all starting at sample 3,000 with no timing offset, at 64 cycles per sample: a BPSK burst at -9,036 Hz with a QPSK burst at -9,936 Hz, and a BPSK burst at 9,036 Hz with an OQPSK burst at 9,936 Hz (carrier phases 30, 200, 110 and 300 degrees). Each BPSK carrier lies 0.12 bin from the centre of bin -30 or +30 towards its neighbour, which has twice its carrier power, below it in the first pair and above it in the second. The stream runs on until ``STATUS`` shows the pipeline idle and then for two frames
      - 4 detections, no drop, exactly one record per burst by the nearest frequency, each with the mode, rate and segment of its burst and none OVERRUN, no record more than 450 Hz from every carrier, every record matched with the model, detections equal records plus drops at the end. The carriers of a pair overlap, so payload bits are not checked. The seed name is ``top_shoulder_neighbour``. Both BPSK bursts are confirmed only through the far shoulder ``E`` of ``architecture.rst`` (Peak tests). With ``min(S[k-1], S[k-2])`` as the shoulder, in the block and the model alike, neither is, and the test fails with 2 detections and 2 records. 0.89 million cycles, 6 s to 9 s wall and 21 s to 24 s of CPU with the compile
+   * - ``test-top-lone-line``
+     - noise of 40 LSB rms per component, ``SCAN_CFG`` 0x0404_3050, one OQPSK segment at 4,800 baud from -14,400 to 14,400 Hz with a payload of 256, committed, every other register at reset, ``CTRL`` 3, 64 cycles per sample, and one OQPSK burst at -530.9 Hz and 15 dB with 256 data symbols, the centre of its first symbol at sample 1,095.1
+     - ``CNT_DETECT`` 1, ``CNT_DROP`` 0, ``CNT_REC_OK`` 1, exactly one record, OK with its 256 symbols and every payload bit right, none more than 450 Hz from the carrier, every record matched with the model. The seed name is ``top_lone_line_13``, on which the model without the screen confirms the burst's lower line in frame 34 and its context ends as LOST
+   * - ``test-top-busy-line``
+     - the case of R11 in ``design_review.rst``: burst A (BPSK, 12 dB, 16 data symbols) at -144.5 Hz with its first symbol at sample 1,126.4, burst B (BPSK, 22 dB, 64 data symbols) at 2,293.9 Hz from sample 2,448.0 on A's upper line, two BPSK segments at 4,800 baud split at 1,074.7 Hz with payloads of 16 below and 64 above, noise and settings as in ``test-top-lone-line``
+     - ``CNT_DETECT`` 2, exactly one record per burst by the nearest frequency in the burst's own segment and no other, B's record OK with every payload bit right, ``CNT_REC_OK`` equal to the OK records, every record matched with the model. B lies in A's band during A's UW and data, so A's status is not checked. The seed name is ``top_busy_line_27``, on which the model without the screen confirms A's lower line in frame 34 as a third detection
    * - ``test-top-capacity-open``, ``test-top-noise-open``
      - the capacity and noise tests with ``gate_test_en`` forced high from the testbench, so every clock gate is open and the hold checks of every domain can fail
      - records word for word against the model and equal to those of the gated run (the record digest of both logs)

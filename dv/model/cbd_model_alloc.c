@@ -14,12 +14,13 @@
 #define SCREEN_SHIFT 2 /* a peak below a quarter of a confirmed entry's S is screened */
 #define SCREEN_TAIL 6 /* frames after the burst's last symbol, from its first sighting */
 #define BURST_HEAD 192 /* carrier, preamble and UW symbols */
+#define LONGEST_PAYLOAD 2048
 #define BACKLOG 7424
 
 typedef struct tone_entry {
   int state, tone, rate, ctx, confirm_after, seen; /* seen: frames with a sighting */
-  int screen;                                       /* confirmed in band: screens until frame end */
-  long long first, last, start, power, end;
+  int screen;                                       /* confirmed: screens until frame end */
+  long long first, last, start, power, end, merge_end; /* takes merges until frame merge_end */
 } tone_entry;
 
 typedef struct token {
@@ -138,18 +139,27 @@ void cbd_alloc_marker(long long frame, const cbd_regs *snapshot) {
   alloc.settings = *snapshot;
 }
 
+/* The screen lasts to the end of the burst that the confirmation's segment describes, or of the
+   longest burst at the first sighting's rate when the tone has left every segment */
+static void load_screen(tone_entry *entry, int segment) {
+  long long payload = LONGEST_PAYLOAD, symbols;
+
+  if (segment >= 0) {
+    unsigned cfg = alloc.settings.active[segment][2];
+    payload = (cfg >> 16) & 0xFFF;
+    entry->rate = (cfg >> 3) & 1;
+  }
+  symbols = BURST_HEAD + payload + 16 * ((payload - 1) >> 8);
+  entry->screen = 1;
+  entry->end = entry->first + (entry->rate ? (symbols + 7) >> 3 : (symbols + 3) >> 2) + SCREEN_TAIL;
+  entry->merge_end = entry->first + (entry->rate ? 16 : 32) + SCREEN_TAIL;
+}
+
 static int confirm(tone_entry *entry, long long frame) {
   int segment = lookup(entry->tone), ctx = 0;
   long long start = entry->start, earliest = CBD_FRAME_STEP * frame - BACKLOG;
 
-  /* the screen lasts to the end of the burst the segment describes */
-  if (segment >= 0) {
-    unsigned cfg = alloc.settings.active[segment][2];
-    long long payload = (cfg >> 16) & 0xFFF, symbols = BURST_HEAD + payload + 16 * ((payload - 1) >> 8);
-    entry->rate = (cfg >> 3) & 1;
-    entry->screen = 1;
-    entry->end = entry->first + (entry->rate ? (symbols + 7) >> 3 : (symbols + 3) >> 2) + SCREEN_TAIL;
-  }
+  load_screen(entry, segment);
 
   if (!(CBD_WORD(&alloc.settings, REG_CTRL) & 2) || segment < 0) {
     entry->state = CBD_TONE_IGNORED;
@@ -173,6 +183,12 @@ static int confirm(tone_entry *entry, long long frame) {
   if (start < 0) start = 0;
   issue(frame, ctx, start, entry->tone, segment);
   return CBD_ALLOC_ALLOCATED;
+}
+
+/* A confirmed entry takes merges only through its carrier */
+static int takes_merge(const tone_entry *entry, long long frame, int tone, long long radius) {
+  return entry->state != CBD_TONE_FREE && !(entry->screen && frame > entry->merge_end) &&
+         llabs((long long)tone - entry->tone) <= radius;
 }
 
 /* A confirmed burst's own preamble lines and data spectrum lie within 11/16 of its symbol rate and
@@ -205,7 +221,7 @@ static int peak(long long frame, int tone, long long power) {
   if (screened(tone, power)) {
     for (int e = 0; e < CBD_TONES; e++) {
       tone_entry *entry = &alloc.table[e];
-      if (entry->state != CBD_TONE_FREE && llabs((long long)tone - entry->tone) <= radius) {
+      if (takes_merge(entry, frame, tone, radius)) {
         entry->last = frame;
         break;
       }
@@ -220,9 +236,11 @@ static int peak(long long frame, int tone, long long power) {
       if (free_entry < 0) free_entry = e;
       continue;
     }
-    if (llabs((long long)tone - entry->tone) > radius) continue;
+    if (!takes_merge(entry, frame, tone, radius)) continue;
     cbd_count(CNT_MERGE, 1);
-    if (entry->state != CBD_TONE_PENDING) {
+    /* an IGNORED first sighting is counted as a pending one, for its screen only */
+    int unscreened_ignored = entry->state == CBD_TONE_IGNORED && !entry->screen;
+    if (entry->state != CBD_TONE_PENDING && !unscreened_ignored) {
       entry->last = frame;
       return CBD_ALLOC_MERGED;
     }
@@ -233,7 +251,13 @@ static int peak(long long frame, int tone, long long power) {
     /* one sighting a frame, however many peaks merge */
     if (entry->last != frame && entry->seen < 31) entry->seen++;
     entry->last = frame;
-    if (entry->seen >= entry->confirm_after && frame - entry->first < CONFIRM_WINDOW) return confirm(entry, frame);
+    if (entry->seen >= entry->confirm_after && frame - entry->first < CONFIRM_WINDOW) {
+      if (unscreened_ignored) {
+        load_screen(entry, lookup(entry->tone));
+        return CBD_ALLOC_MERGED;
+      }
+      return confirm(entry, frame);
+    }
     return CBD_ALLOC_MERGED;
   }
 
