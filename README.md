@@ -2,7 +2,7 @@
 
 Centralia-BDM is a 32-context burst PSK demodulator for the regenerative UHF payload of a LEO data-collection satellite. It scans a 76.8 ksps complex band for carrier tones, assigns each new burst to a context, runs every busy context through one shared, time-multiplexed pipeline with per-context state in SRAM, and sends each burst out as a record of header words and 4-bit soft symbols. It demodulates BPSK, QPSK and OQPSK at 2,400 and 4,800 baud. The RTL is hand-written SystemVerilog for IHP SG13G2 with one 64 MHz clock.
 
-Version 1.0 is not released. Every feature of the requirements is built, and the model gives no record with status OK and a wrong payload at Eb/N0 of 6 dB and above in `curves-short`. What holds the release back is in the known issues: a carrier that stops where no pilot block follows, or a half-symbol jump of an OQPSK signal, still leaves an OK record with noise or wrong data after the event, a lone 4,800-baud burst now and then gives a second detection, once in 6,000 model runs as two OK records of carriers that were never sent, and the netlist as written misses 64 MHz.
+Version 1.0 is not released. Every feature of the requirements is built, and the model gives no record with status OK and a wrong payload at Eb/N0 of 6 dB and above in `curves-short`. What holds the release back is in the known issues: a carrier that stops where no pilot block follows, or a half-symbol jump of an OQPSK signal, still leaves an OK record with noise or wrong data after the event, and the netlist as written misses 64 MHz.
 
 ```
  s_axis -> sample ring (8192 x 24) -> band scanner -> peaks -> allocator -> init tokens
@@ -20,7 +20,7 @@ Version 1.0 is not released. Every feature of the requirements is built, and the
 
 - AXI4-Stream sample input (12-bit I and Q) with a 64-bit sample count, and an 8,192-sample ring in one SRAM macro.
 - 256-point FFT band scanner on one radix-2 butterfly with 300 Hz bins, 50% overlap, a four-frame moving sum, a per-bin noise floor with a bounded freeze, peak tests that hold 32 carriers 900 Hz apart, each beside neighbours of up to twice its power, and three-point interpolation.
-- Allocator with a 48-entry tone table, confirmation of new tones over several frames, one drop per dropped burst, a four-entry band segment table with shadow and commit, and per-burst settings copied at allocation.
+- Allocator with a 48-entry tone table, confirmation of new tones over several frames, a screen that keeps each confirmed burst's own preamble lines and data spectrum from being detected until the end of the burst, one drop per dropped burst, a four-entry band segment table with shadow and commit, and per-burst settings copied at allocation.
 - Shared pipeline of 64-sample jobs: DDS mixer, decimate-by-4, RRC matched filter, data-aided frequency and phase estimates, cubic Farrow interpolator, a timing and carrier phase set once from alternating-sign sums over the preamble, zero-crossing timing loop (first order until UW lock, second order after) and decision-directed carrier loop.
 - Frame sync with UW search at four rotations (and two half-symbol alignments for OQPSK) on the beats after the timing set, a magnitude test and a one-beat hold of the best candidate, Es/N0, mid-rise 4-bit soft values, pilot checks that end a burst as LOST on a slip or a loss, and a slip watch that ends a locked burst as LOST when its timing slides more than 3/8 symbol.
 - Records on AXI4-Stream with status OK, LOST, NO_UW or OVERRUN, APB4 registers, counters and a level interrupt.
@@ -61,6 +61,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | top-level records against the model | every word | 51 top-level runs of `make test` pass with every record matched: 40 tests of the default build, 2 of them again with every clock gate forced open and 4 with the bank gates forced open, and 5 in the reduced builds. On the SRAM macro and gate cell models the modes tests and the capacity test passed, on the RTL before the scanner's engine clock was split | `test-top-*`, `test-macros` |
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 538 samples (7.0 ms) | `test-top-capacity` |
 | 32 overlapping 4,800-baud bursts through the model, starts over six frames (grid) and within two frames on a 900 Hz comb of mixed modes at 15 dB | one record per burst, no drop | 201 of 201 runs each | `model-capacity-spread`, `model-capacity-two-frames` |
+| one burst at a time through the model, every mode and rate, 15 and 25 dB, 1,000 runs per case, and 500 with every context ending as NO_UW while its burst is on air | one detection and one record per burst | 12,000 of 12,000 and 6,000 of 6,000 runs | `model-lone-bursts`, `model-lone-bursts-no-uw` |
 | carrier 900 Hz from neighbours of twice its power, below, above or both, offset swept over the bin, 15 and 6 dB, 100 trials | a peak in C = 10 frames | at least 11 frames in every trial | `scanner-neighbour` |
 | BER loss at 1e-3 (last crossing), BPSK 4,800 / 2,400 baud | 1.0 dB | 0.10 dB / 0.14 dB | `curves` |
 | BER loss at 1e-3 (last crossing), QPSK 4,800 / 2,400 baud | 1.0 dB | 0.40 dB / 0.47 dB | `curves` |
@@ -100,13 +101,12 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - A jump of the received OQPSK signal by half a symbol leaves the loops on the other pairing without moving tau, so neither the slip watch nor a later UW test sees it, and a burst with a payload of 64 data symbols ends as OK with 50 and 63 of its 128 bits wrong (`model-decode-oqpsk-timing-step`, a known issue, at 4,800 and 2,400 baud). Only a pilot block after the jump ends such a burst. This also holds back the release.
 - Rule 1 of the pilot check (the off-grid and other-alignment correlations) caught no failure on the new acquisition: a trial model without it gave the same OQPSK BER runs of `curves`. It is still in the block, with the pilot threshold of `SYNC_THR` that only it uses, because removing it changes the register map. The trial of the hold, the OQPSK alignment 1 and the slip watch showed that each still catches records with a wrong payload at 4 dB and 5 dB, so those stay.
 - A UW setting that starts with the last preamble symbol matches in full one beat early and is taken there, so `decode-uw-one-beat-early-bpsk-4800` of `model-decode` ends as LOST at its first pilot block. The preamble tail test that turned this lock away is gone, so with a payload of 256 data symbols or fewer such a setting would give an OK record one symbol off.
-- In runs of `test-top-half-symbol` on other seed names, made by hand on the acquisition before the timing set, a detection about 2.2 kHz below an OQPSK 4,800-baud burst, one of its preamble lines, ended as an OK record of a carrier that was never sent. No make target repeats those runs, and they were not run again on the new acquisition. `model-lone-bursts` measures second detections of the same kind on lone bursts.
 - The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`, `-capacity-two-frames`) and `test-top-shoulder-neighbour` check records against the model but not their payload, and only the last two check status, for OVERRUN alone. Their carriers overlap, so their locked records hold wrong payloads, and 22 of the 32 records of `test-top-capacity-two-frames` are NO_UW.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
-- A lone 4,800-baud burst gives a second detection in about one run in a hundred: 51 of 6,000 runs of `model-lone-bursts` (a known issue) at 15 dB and 25 dB, 25 of 1,000 for OQPSK at 25 dB, and none at 2,400 baud. Mostly a preamble line at the edge of the burst's data spectrum is sighted C times, and the extra record is NO_UW. The far shoulder of the peak tests raised the count from 40 of 6,000 (H1 in `doc/design_review.rst`). In one BPSK run at 15 dB, also with the plain far shoulder, two extra records about 1,340 Hz either side of the carrier have status OK. They are records of carriers that were never sent, which is data corruption and holds back the release.
-- With 32 bursts the same two faults remain on further seeds: a burst's data spectrum gives a second detection after its own entry has aged out, or a carrier seen in nine frames is then hidden by a neighbour's preamble line and gets neither a record nor a drop. `model-capacity-close` with 400 further seeds passes 400, 400 and 396 of 401 runs in the grid at starts within 2, 4 and 6 frames, and 400, 401 and 400 of 401 in the comb, with 6 runs of the 2,406 giving a burst two records and 3 losing one (`doc/architecture.rst`, Allocator).
+- With 32 bursts a carrier seen in nine frames can be hidden by a neighbour's preamble line and get neither a record nor a drop, and after a burst's merge end the overlapping data spectra of several neighbours can sum to more than its own S and give it a second record. `model-capacity-close` with 400 further seeds passes 401, 400 and 397 of 401 runs in the grid at starts within 2, 4 and 6 frames, and 401, 401 and 400 of 401 in the comb, with 3 runs of the 2,406 losing a burst and 3 giving a burst two records, against 6 before the screen (`doc/architecture.rst`, Allocator).
+- The screen of a confirmed burst (`doc/architecture.rst`, Allocator) has limits. A burst that starts within 11/16 of a confirmed burst's symbol rate of its tone with less than about a quarter of its power is not detected until the confirmed burst's end frame, and no counter shows it. That also covers a 2,400-baud burst 3,240 Hz to 3,300 Hz from a 4,800-baud one, partly outside that burst's band. A carrier at a quarter to a half of a confirmed neighbour's power that starts well after the neighbour's confirmation loses the rise and fall frames of its four-frame sum to the screen and can miss C. The design review showed it on a floating-point stand-in with the earlier reach of 3/4 of the symbol rate, 3,450 Hz from the neighbour (K3 in `doc/design_review.rst`), and no make target measures it within the reach. A burst within the merge radius of a burst still on air is not seen until the end frame. The end frame comes from the segment's payload length, so a burst longer than that is unscreened after it, and a tone first seen while allocation was disabled has no screen.
+- A burst on another burst's preamble line that starts after the line's own entry takes that entry's first sighting and start estimate, up to about 90 symbols before its carrier, and its record is then likely NO_UW. In `model-busy-line` (a known issue) 5 of 5,008 runs fail, all OQPSK 2,400-baud bursts B starting 6 or 8 frames into A's line: A's data spectrum keeps B's bin near a passing bin from A's start, so B's floor thaws at the freeze limit of 48 frames and B sinks into it before its sightings reach C.
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
-- At Eb/N0 of 20 dB a 4,800-baud burst's lower preamble line, followed by its UW and data spectrum, gave 10 sightings and a second detection in 3 of 10 filler sequences of `model-line-segment`. With free contexts that is a stray record with status NO_UW.
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
 - The netlist as written misses 64 MHz at the slow corner on 201 endpoints (`synth`): the back's shared multipliers (-3.03 ns on 61 endpoints; best -1.98 ns in five earlier attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products (-1.89 ns on 68, two attempts, and -1.61 ns on 42 before the bin window was widened), the allocator's start sample after the 48-way entry selection (-0.99 ns on 64, one attempt) and the scheduler's borrow from the ring count (-0.85 ns on 8). These figures move by up to 2 ns between runs in units that did not change, and the frame sync's Es/N0 square (-0.49 ns on 2 in the previous run) meets the clock in this one. The tool's estimate of the layout meets the clock, and every unit met it after layout at both corners (`pnr`).
