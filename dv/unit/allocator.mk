@@ -6,15 +6,16 @@ ALLOCATOR_TESTS := thirty_two_tones drop_thirty_third preamble_lines confirm_win
 	strongest_sighting busy_line segment_commit late_peaks release_rule release_with_marker expiry \
 	tone_full start_sample frame_wrap
 
-# The screens of confirmed entries, held to the end frame of their burst, and the random run, in
-# which the screens hold back some peaks. The allocator RTL has neither the screen nor the end
-# frame yet, and every test here but screen_out_of_band fails on it.
+# The screens of confirmed entries, held to the end frame of their burst, their merge end, the
+# screens of ignored and out-of-band tones, and the random run, in which the screens hold back some
+# peaks. The allocator RTL has none of these rules yet, and every test here fails on it.
 KNOWN_ISSUES += test-allocator-screen
 ALLOCATOR_SCREEN_TESTS := screen_reach_4800 screen_reach_2400 screen_power screen_wide \
 	screen_entries screen_same_frame screen_release screen_two_contexts screen_mixed_rates \
 	screen_rate_commit screen_line_burst screen_counters screen_dropped screen_end_4800 \
 	screen_end_2400 screen_end_commit screen_ignored screen_out_of_band screen_gap \
-	screen_table_full screen_wrap screen_refresh random
+	screen_table_full screen_wrap screen_refresh screen_merge_end_4800 screen_merge_end_2400 \
+	screen_same_tone screen_ignored_sightings screen_enable_mid_carrier random
 
 allocator_comma := ,
 allocator_space := $(subst ,, )

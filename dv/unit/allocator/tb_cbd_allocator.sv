@@ -8,7 +8,7 @@ module tb_cbd_allocator;
   localparam realtime ClockPeriod = 15.625ns;
   localparam int unsigned CyclesPerSample = 4;
   localparam int unsigned MaxFrames = 1024;
-  localparam longint unsigned WatchdogCycles = 2_000_000;
+  localparam longint unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned NumContexts = cbd_pkg::DefaultCfg.num_contexts;
   localparam int unsigned NumEntries = NumContexts + cbd_pkg::DefaultCfg.num_untracked;
   localparam int unsigned NumSegments = cbd_pkg::DefaultCfg.num_segments;
@@ -23,6 +23,7 @@ module tb_cbd_allocator;
   localparam int ScreenReach2400 = 1408;
   localparam int BurstHead = 192;  // carrier, preamble and UW symbols
   localparam int ScreenTail = 6;  // frames past the burst's last symbol
+  localparam int LongestPayload = 2048;
 
   // SETTINGS AS SOFTWARE WROTE THEM
 
@@ -93,6 +94,7 @@ module tb_cbd_allocator;
     int        rate         [ NumEntries];
     bit        screen       [ NumEntries];
     longint    end_frame    [ NumEntries];  // E
+    longint    merge_end    [ NumEntries];  // M
     bit        busy         [NumContexts];
     int        screened_peaks;  // not a counter of the block
     int        release_ctx  [          $];
@@ -135,7 +137,32 @@ module tb_cbd_allocator;
       return -1;
     endfunction
 
-    // Screen of the entries confirmed in a segment
+    // The screen lasts to the end of the burst its segment describes, or of the longest burst at
+    // the entry's own rate when the tone has left every segment
+    function void load_screen(int e, int band_now);
+      int payload;
+      payload = LongestPayload;
+      if (band_now >= 0) begin
+        payload = now.segment[band_now].payload;
+        rate[e] = now.segment[band_now].rate;
+      end
+      screen[e] = 1'b1;
+      end_frame[e] = first[e] + burst_frames(rate[e], payload) + ScreenTail;
+      merge_end[e] = first[e] + ((rate[e] == 0) ? 32 : 16) + ScreenTail;
+    endfunction
+
+    // Lowest-numbered entry within the radius, leaving out screened entries past their merge end
+    function int merge_pick(int tone_value);
+      for (int e = 0; e < NumEntries; e++) begin
+        int distance;
+        if (state[e] == Free || (screen[e] && frame > merge_end[e])) continue;
+        distance = (tone_value > tone[e]) ? tone_value - tone[e] : tone[e] - tone_value;
+        if (distance <= now.radius) return e;
+      end
+      return -1;
+    endfunction
+
+    // Screens of every entry that holds one
     function bit screened(int tone_value, longint power_value);
       for (int e = 0; e < NumEntries; e++) begin
         int reach;
@@ -186,15 +213,7 @@ module tb_cbd_allocator;
         counts.out_of_band++;
         return;
       end
-      hit = -1;
-      for (int e = 0; e < NumEntries; e++) begin
-        int distance;
-        distance = (tone_value > tone[e]) ? tone_value - tone[e] : tone[e] - tone_value;
-        if (state[e] != Free && distance <= now.radius) begin
-          hit = e;
-          break;
-        end
-      end
+      hit = merge_pick(tone_value);
       // A screened peak only refreshes the last sighting of the entry the merge would pick
       if (screened(tone_value, power_value)) begin
         screened_peaks++;
@@ -203,28 +222,27 @@ module tb_cbd_allocator;
       end
       if (hit >= 0) begin
         int needed;
+        bit counting;
         counts.merges++;
+        // An IGNORED entry with no screen yet counts its sightings as a PENDING one does
+        counting = state[hit] == Pending || (state[hit] == Ignored && !screen[hit]);
         // One sighting a frame, however many peaks merge
-        if (state[hit] == Pending && last[hit] != frame && sightings[hit] < SightingMax) begin
+        if (counting && last[hit] != frame && sightings[hit] < SightingMax) begin
           sightings[hit]++;
         end
         last[hit] = frame;
-        if (state[hit] == Pending && power_value > power[hit]) begin
+        if (counting && power_value > power[hit]) begin
           tone[hit]  = tone_value;
           power[hit] = power_value;
         end
-        if (state[hit] != Pending) return;
+        if (!counting) return;
         needed = (rate[hit] == 0) ? ConfirmSightings2400 :
             near_slow[hit] ? ConfirmSightingsNear2400 : ConfirmSightings4800;
         if (sightings[hit] >= needed && frame - first[hit] < ConfirmWindow) begin
           int band_now;
           band_now = lookup(tone[hit]);
-          if (band_now >= 0) begin
-            screen[hit] = 1'b1;
-            rate[hit] = now.segment[band_now].rate;
-            end_frame[hit] = first[hit] + burst_frames(rate[hit], now.segment[band_now].payload) +
-                ScreenTail;
-          end
+          load_screen(hit, band_now);
+          if (state[hit] == Ignored) return;
           if (!now.alloc_enable || band_now < 0) begin
             state[hit] = Ignored;
             counts.ignored++;
@@ -869,7 +887,8 @@ module tb_cbd_allocator;
     reach = LineReach + written.radius;
     add_carrier(-reach, 10, 10 + ConfirmSightingsNear2400 - 2);
     add_carrier(-reach - 1, 40, 40 + ConfirmSightings4800 - 1);
-    // The entry confirmed at frame 49 holds its tone to E = 135, so the tone in reach comes later
+    // The entry confirmed at frame 49 takes merges to M = 62 and holds its table entry to E = 135,
+    // and the tone in reach comes after both
     add_carrier(-reach, 140, 140 + ConfirmSightingsNear2400 - 1);
     // A disabled 2,400-baud segment does not count
     add_carrier(-20000, 90, 90 + ConfirmSightings4800 - 1);
@@ -892,13 +911,13 @@ module tb_cbd_allocator;
   task automatic test_enable_mid_carrier();
     start_test("enable_mid_carrier");
     written.alloc_enable = 1'b0;
-    add_carrier(5000, 10, 40);
+    add_carrier(5000, 10, 25);
     wait_frame(13);
     written.alloc_enable = 1'b1;  // seen from frame 14
-    // After the tone has aged out the same frequency is a new tone
+    // A later burst on the same frequency is a new tone
     add_carrier(5000, 50, 65);
     // Confirmed while disabled, then enabled again: never allocated
-    add_carrier(-7000, 60, 90);
+    add_carrier(-7000, 60, 75);
     wait_frame(60 + ConfirmSightings4800 - 7);
     written.alloc_enable = 1'b0;
     wait_frame(60 + ConfirmSightings4800 + 3);
@@ -1008,7 +1027,7 @@ module tb_cbd_allocator;
     // A tone moved out of band before its confirmation is ignored. Its later peaks are in band
     // and merge with it.
     add_carrier(14600, 45, 50);
-    add_carrier(14400, 51, 70);
+    add_carrier(14400, 51, 60);
     written.segment[1] = '{
         enable: 1'b1,
         low: 14000,
@@ -1140,7 +1159,8 @@ module tb_cbd_allocator;
     add_carrier(4000, 10, 25);  // context 0, then its lines at 4,800 baud
     add_carrier(4000 - 2048, 26, 25 + ConfirmSightings4800 - 1);
     add_carrier(4000 + 2048, 26, 25 + ConfirmSightings4800 - 1);
-    add_carrier(4000 + 2048, 25 + ConfirmSightings4800, 49);  // a new burst on the upper line
+    // A new burst on the upper line, which ends at the merge end of the line's entry (frame 48)
+    add_carrier(4000 + 2048, 25 + ConfirmSightings4800, 48);
     finish_test(60);
     expect_equal("detections", seen.detections, 2);
     expect_equal("expired", seen.expired, 1);
@@ -1280,7 +1300,7 @@ module tb_cbd_allocator;
   task automatic test_frame_wrap();
     start_test("frame_wrap", (longint'(1) << 39) - 128 * 40);
     auto_release = 1'b1;
-    for (int i = 0; i < 6; i++) add_carrier(tone_of_bin(-30 + 11 * i), 20 + 5 * i, 60 + 5 * i);
+    for (int i = 0; i < 6; i++) add_carrier(tone_of_bin(-30 + 11 * i), 20 + 5 * i, 35 + 5 * i);
     finish_test(100);
     expect_equal("detections", seen.detections, 6);
   endtask
@@ -1401,8 +1421,8 @@ module tb_cbd_allocator;
   task automatic test_screen_entries();
     counts_s expected;
     start_test("screen_entries");
-    // The confirmed entry takes none of the weak peaks, and still holds its tone for the strong
-    // peak at frame 41
+    // The confirmed entry takes none of the weak peaks, and past its merge end (frame 32) the
+    // strong peak at frame 41 starts an entry that expires
     add_carrier(0, 10, 30);
     add_carrier(100, 31, 40, 1, WeakPower);
     add_peak(41, 0);
@@ -1415,8 +1435,8 @@ module tb_cbd_allocator;
     expected = no_events();
     expected.peaks = 21 + 10 + 1 + 9 + 3 + 16;
     expected.detections = 1;
-    expected.merges = 20 + 1 + 8;
-    expected.expired = 1;
+    expected.merges = 20 + 8;
+    expected.expired = 2;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 10 + 3 + 16);
     expect_equal("tokens", taken.size(), 1);
@@ -1696,15 +1716,18 @@ module tb_cbd_allocator;
     expect_token(1, -10000, 10 + ConfirmSightings2400 - 1, 1);
   endtask
 
-  // E and the reach come from the segment at the confirmation. First seen at 4,800 baud with
-  // payload 1000 (E would be first + 161), the entry is confirmed at 2,400 baud with payload 16:
-  // E = first + 32 * 208 / 128 + 6 = first + 58.
+  // E, M and the reach come from the segment at the confirmation. First seen at 4,800 baud with
+  // payload 1000 (E would be first + 161 and M first + 22), the entry is confirmed at 2,400 baud
+  // with payload 16: E = first + 32 * 208 / 128 + 6 = first + 58 and M = first + 38.
   task automatic test_screen_end_commit();
     counts_s expected;
     start_test("screen_end_commit");
-    add_carrier(4000, 10, 19);  // E = 68
+    add_carrier(4000, 10, 19);  // E = 68, M = 48
     add_peak(30, 4000 + ScreenReach2400, WeakPower);
     add_peak(32, 4000 + ScreenReach2400 + 1, WeakPower);  // expires
+    add_peak(40, 4300);  // a merge end from the first sighting's rate would be 32
+    add_peak(48, 4300);
+    add_peak(49, 4300);  // expires
     add_peak(68, 4000 - ScreenReach2400, WeakPower);
     add_peak(69, 4000 - ScreenReach2400, WeakPower);  // expires
     wait_frame(14);
@@ -1712,10 +1735,10 @@ module tb_cbd_allocator;
     written.segment[0].payload = 16;
     finish_test(80);
     expected = no_events();
-    expected.peaks = 10 + 4;
+    expected.peaks = 10 + 7;
     expected.detections = 1;
-    expected.merges = 9;
-    expected.expired = 2;
+    expected.merges = 9 + 2;
+    expected.expired = 3;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 2);
     expect_token(0, 4000, 10 + ConfirmSightings4800 - 1, 0);
@@ -1725,68 +1748,92 @@ module tb_cbd_allocator;
     end
   endtask
 
-  // An entry confirmed while allocation is disabled screens to E = 42 (payload 16) and keeps its
-  // tone, so its carrier is never allocated before then. An entry ignored from its first sighting
-  // has no screen.
+  // An entry confirmed while allocation is disabled screens to E = 42 and takes merges to M = 32
+  // (payload 16), so its carrier is not allocated after allocation is enabled again, and from
+  // frame 33 its frequency is a new tone. A tone first seen while disabled has no screen before its
+  // tenth sighting and has one from it.
   task automatic test_screen_ignored();
     counts_s expected;
     start_test("screen_ignored");
     written.segment[0].payload = 16;
     add_carrier(10000, 10, 19);  // confirmed while disabled
-    add_carrier(-10000, 20, 29);  // first seen while disabled
+    add_carrier(-10000, 20, 29);  // first seen while disabled, E = 52
     add_peak(25, 12000, WeakPower);
     add_peak(27, -12000, WeakPower);  // ignored
+    add_peak(30, -12000, WeakPower);
+    add_carrier(10000, 30, 32);
+    add_carrier(10000, 33, 40);  // expires
     add_peak(42, 12000, WeakPower);
     add_peak(43, 12000, WeakPower);  // expires
-    // Merges with the ignored entry to frame 42, then a new tone that expires
-    add_carrier(10000, 35, 44);
     wait_frame(14);
     written.alloc_enable = 1'b0;  // from frame 15
-    wait_frame(34);
-    written.alloc_enable = 1'b1;  // from frame 35
+    wait_frame(29);
+    written.alloc_enable = 1'b1;  // from frame 30
     finish_test(50);
     expected = no_events();
-    expected.peaks = 10 + 10 + 4 + 10;
-    expected.merges = 9 + 9 + 8 + 1;
+    expected.peaks = 10 + 10 + 3 + 3 + 8 + 2;
+    expected.merges = 9 + 9 + 3 + 7;
     expected.ignored = 3;
     expected.expired = 2;
     expect_events(expected);
-    expect_equal("model screened", model.screened_peaks, 2);
+    expect_equal("model screened", model.screened_peaks, 3);
     expect_equal("tokens", taken.size(), 0);
   endtask
 
-  // An entry whose tone has left every segment by its confirmation is ignored with no screen and
-  // is freed three frames after its last sighting
+  // Tones that have left every segment by their confirmation are ignored, and screen with the
+  // rate of their first sighting and a payload of 2,048 symbols (L = 2,352). At 4,800 baud
+  // E = first + 294 + 6 and M = first + 22, at 2,400 baud E = first + 588 + 6 and M = first + 38.
+  // E counts frames by their index across the skipped frames before it.
   task automatic test_screen_out_of_band();
     counts_s expected;
     start_test("screen_out_of_band");
-    written.segment[0] = '{enable: 1'b1, low: -30000, high: 10000, mode: 0, rate: 1, payload: 16};
+    written.segment[0] = '{enable: 1'b1, low: -12000, high: 12000, mode: 0, rate: 1, payload: 16};
     written.segment[1] = '{enable: 1'b1, low: 14000, high: 16000, mode: 2, rate: 1, payload: 16};
+    written.segment[2] = '{enable: 1'b1, low: -16000, high: -12001, mode: 1, rate: 0, payload: 16};
+    // 4,800 baud: E = 310, M = 32
     add_carrier(14600, 10, 14);
     add_carrier(14400, 15, 19);  // merges, and the entry's tone stays 14600
-    add_peak(21, 14000, WeakPower);  // expires
-    add_peak(22, 14450);  // expires
+    add_peak(21, 14000, WeakPower);
+    add_peak(22, 14450);
+    add_peak(24, 14600 - ScreenReach4800, WeakPower);
+    add_peak(26, 14600 - ScreenReach4800 - 1, WeakPower);  // expires
+    add_peak(32, 14450);
+    add_peak(33, 14450);  // expires
+    add_peak(310, 14000, WeakPower);
+    add_peak(311, 14000, WeakPower);  // expires
+    // 2,400 baud: E = 604, M = 48
+    add_carrier(-14600, 10, 14);
+    add_carrier(-14400, 15, 25);
+    add_peak(30, -14600 + ScreenReach2400, WeakPower);
+    add_peak(34, -14600 + ScreenReach2400 + 1, WeakPower);  // expires
+    add_peak(48, -14450);
+    add_peak(49, -14450);  // expires
+    add_peak(604, -14000, WeakPower);
+    add_peak(605, -14000, WeakPower);  // expires
+    for (int f = 305; f <= 309; f++) frame_skipped[f] = 1'b1;
+    for (int f = 595; f <= 603; f++) frame_skipped[f] = 1'b1;
     wait_frame(14);
     written.segment[1].high = 14500;  // from frame 15
-    finish_test(30);
+    written.segment[2].low = -14500;
+    finish_test(615);
     expected = no_events();
-    expected.peaks = 10 + 2;
-    expected.merges = 9;
-    expected.ignored = 1;
-    expected.expired = 2;
+    expected.peaks = 10 + 8 + 16 + 6;
+    expected.merges = 9 + 2 + 15 + 1;
+    expected.ignored = 2;
+    expected.expired = 6;
     expect_events(expected);
-    expect_equal("model screened", model.screened_peaks, 0);
+    expect_equal("model screened", model.screened_peaks, 3 + 2);
   endtask
 
-  // A confirmed entry holds its tone to E = 42 (payload 16) through gaps of more than two frames
-  // in its sightings, so its frequency merges, and is a new tone from frame 43
+  // A confirmed entry holds its tone to M = 32 (payload 16) through gaps of more than two frames
+  // in its sightings, so its frequency merges. After E = 42 the entry is free.
   task automatic test_screen_gap();
     counts_s expected;
     start_test("screen_gap");
     written.segment[0].payload = 16;
     add_carrier(5000, 10, 19);
     add_peak(25, 5000);
-    add_peak(42, 5100);
+    add_peak(32, 5100);
     add_carrier(5000, 43, 52);
     finish_test(60);
     expected = no_events();
@@ -1822,23 +1869,24 @@ module tb_cbd_allocator;
     expect_equal("tokens", taken.size(), NumContexts);
   endtask
 
-  // E across the wrap of the 32-bit frame index, which reaches 2^32 at relative frame 40. The
-  // entry is confirmed at frame 29 and screens and merges to E = 52 (payload 16).
+  // E and M across the wrap of the 32-bit frame index, which reaches 2^32 at relative frame 40.
+  // The entry is confirmed at frame 29, merges to M = 42 and screens to E = 52 (payload 16).
   task automatic test_screen_wrap();
     counts_s expected;
     start_test("screen_wrap", (longint'(1) << 39) - 128 * 40);
     written.segment[0].payload = 16;
     add_carrier(3000, 20, 29);
-    add_peak(45, 3000);
+    add_peak(42, 3000);
+    add_peak(43, 3000);  // expires
     add_peak(50, 5000, WeakPower);
     add_peak(52, 1000, WeakPower);
     add_peak(53, 1000, WeakPower);  // expires
     finish_test(60);
     expected = no_events();
-    expected.peaks = 10 + 4;
+    expected.peaks = 10 + 5;
     expected.detections = 1;
     expected.merges = 9 + 1;
-    expected.expired = 1;
+    expected.expired = 2;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 2);
     expect_token(0, 3000, 20 + ConfirmSightings4800 - 1, 0);
@@ -1946,6 +1994,142 @@ module tb_cbd_allocator;
     expect_token(2, -2000, 60, 2);
   endtask
 
+  // M exactly, from the first sighting at frame 10: M = 32 at 4,800 baud and 48 at 2,400 baud,
+  // with two skipped frames before it. At 8000 a peak within the radius merges at M and starts an
+  // entry at M + 1. At -8000 weak peaks between the confirmed entry and a pending one 700 away set
+  // the last sighting of the confirmed entry at M and of the pending one from M + 1. So the
+  // pending entry at -8700 ages out at M + 1 and the one at -7300 bridges its gap and is confirmed.
+  task automatic test_screen_merge_end(int rate_value);
+    counts_s expected;
+    int confirm_after;
+    int merge_end;
+    start_test(rate_value == 0 ? "screen_merge_end_2400" : "screen_merge_end_4800");
+    written.segment[0].rate = rate_value;
+    confirm_after = (rate_value == 0) ? ConfirmSightings2400 : ConfirmSightings4800;
+    merge_end = 10 + ((rate_value == 0) ? 32 : 16) + ScreenTail;
+    add_carrier(8000, 10, 10 + confirm_after - 1);  // context 0
+    add_carrier(-8000, 10, 10 + confirm_after - 1);  // context 1
+    frame_skipped[merge_end - 9] = 1'b1;
+    frame_skipped[merge_end - 8] = 1'b1;
+
+    add_peak(merge_end, 8300);
+    add_peak(merge_end + 1, 8300);  // expires
+
+    add_carrier(-8700, merge_end - 6, merge_end - 2);  // expires
+    add_peak(merge_end, -8350, WeakPower);
+    add_peak(merge_end + 2, -8700);  // expires
+
+    add_carrier(-7300, merge_end - 6, merge_end - 1);  // context 2
+    add_peak(merge_end + 1, -7650, WeakPower);
+    add_carrier(-7300, merge_end + 3, merge_end + confirm_after - 4);
+    finish_test(merge_end + confirm_after + 4);
+
+    expected = no_events();
+    expected.peaks = 3 * confirm_after + 10;
+    expected.detections = 3;
+    expected.merges = 3 * confirm_after + 2;
+    expected.expired = 3;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+    expect_token(0, 8000, 10 + confirm_after - 1, 0);
+    expect_token(1, -8000, 10 + confirm_after - 1, 1);
+    expect_token(2, -7300, merge_end + confirm_after - 4, 2);
+  endtask
+
+  // A burst on the tone of a confirmed one after its merge end (32) is confirmed on its own when
+  // its S is a quarter of the first burst's, and is screened when it is just below a quarter
+  task automatic test_screen_same_tone();
+    counts_s expected;
+    start_test("screen_same_tone");
+    add_carrier(5000, 10, 28);  // carrier and the tail of the sum
+    add_carrier(-5000, 10, 28);
+    add_carrier(5000, 33, 48, 1, 250);
+    add_carrier(-5000, 33, 48, 1, 249);
+    finish_test(55);
+    expected = no_events();
+    expected.peaks = 19 + 19 + 16 + 16;
+    expected.detections = 3;
+    expected.merges = 18 + 18 + 15;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 16);
+    expect_token(0, 5000, 19, 0);
+    expect_token(1, -5000, 19, 1);
+    expect_token(2, 5000, 33 + ConfirmSightings4800 - 1, 2);
+  endtask
+
+  // Tones first seen while allocation is disabled count their sightings and take a screen at the
+  // C-th one within 24 frames, with the tone and S of their strongest sighting. Payload 16.
+  // - 10000, moved to 10100 with four times the S at frame 15: screened from frame 19 to E = 42
+  // - 5000: nine sightings, ages out with no screen
+  // - 25000 at 2,400 baud, every second frame: the 16th sighting at f - first = 30 gives none
+  // - 28000 at 2,400 baud: screened from frame 25 with R = 1,408
+  // - -14600, out of band at its tenth sighting: screened with P = 2,048 (E = 310)
+  task automatic test_screen_ignored_sightings();
+    counts_s expected;
+    start_test("screen_ignored_sightings");
+    written.alloc_enable = 1'b0;
+    written.segment[0] = '{enable: 1'b1, low: -12000, high: 13999, mode: 0, rate: 1, payload: 16};
+    written.segment[1] = '{enable: 1'b1, low: 20000, high: 30000, mode: 1, rate: 0, payload: 16};
+    written.segment[2] = '{enable: 1'b1, low: -16000, high: -14000, mode: 2, rate: 1, payload: 16};
+
+    add_carrier(10000, 10, 14);
+    add_carrier(10100, 15, 19, 1, 4 * DefaultPower);  // the strongest sighting
+    add_peak(18, 12000, WeakPower);  // before the tenth sighting
+    // Screened only from 10100 with S 4000
+    add_peak(25, 10100 + ScreenReach4800, DefaultPower - 1);
+    add_peak(26, 10100 + ScreenReach4800 + 1, WeakPower);
+    add_peak(42, 12000, WeakPower);
+    add_peak(43, 12000, WeakPower);
+
+    add_carrier(5000, 10, 18);
+    add_peak(19, 7000, WeakPower);
+    add_peak(22, 5000);
+
+    add_carrier(25000, 10, 40, 2);
+    add_peak(41, 26000, WeakPower);
+
+    add_carrier(28000, 10, 25);
+    add_peak(30, 28000 - ScreenReach2400, WeakPower);
+
+    add_carrier(-14600, 10, 14);
+    add_carrier(-14400, 15, 19);
+    add_peak(45, -14000, WeakPower);
+    wait_frame(14);
+    written.segment[2].low = -14500;  // from frame 15
+    finish_test(50);
+
+    expected = no_events();
+    expected.peaks = 15 + 11 + 17 + 17 + 11;
+    expected.merges = 9 + 8 + 15 + 15 + 9;
+    expected.ignored = 4 + 3 + 2 + 1 + 1;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2 + 1 + 1);
+    expect_equal("tokens", taken.size(), 0);
+  endtask
+
+  // Allocation enabled while a tone first seen disabled is on air. The tone takes its screen at
+  // its tenth sighting, so its carrier is never allocated and the lines and data spectrum that
+  // follow it are screened, although ten sightings of a line would be confirmed.
+  task automatic test_screen_enable_mid_carrier();
+    counts_s expected;
+    start_test("screen_enable_mid_carrier");
+    written.alloc_enable = 1'b0;
+    add_carrier(5000, 10, 25);
+    add_carrier(5000 - 2048, 26, 35, 1, 200);
+    add_carrier(5000 + 2048, 26, 35, 1, 200);
+    add_carrier(5000 + 700, 36, 50, 1, 100);
+    wait_frame(12);
+    written.alloc_enable = 1'b1;  // from frame 13
+    finish_test(55);
+    expected = no_events();
+    expected.peaks = 16 + 20 + 15;
+    expected.merges = 15;
+    expected.ignored = 1;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 20 + 15);
+    expect_equal("tokens", taken.size(), 0);
+  endtask
+
   // TEST LIST
 
   const string AllTests[] = '{
@@ -1990,6 +2174,11 @@ module tb_cbd_allocator;
       "screen_table_full",
       "screen_wrap",
       "screen_refresh",
+      "screen_merge_end_4800",
+      "screen_merge_end_2400",
+      "screen_same_tone",
+      "screen_ignored_sightings",
+      "screen_enable_mid_carrier",
       "random"
   };
 
@@ -2036,6 +2225,11 @@ module tb_cbd_allocator;
       "screen_table_full":   test_screen_table_full();
       "screen_refresh":      test_screen_refresh();
       "screen_wrap":         test_screen_wrap();
+      "screen_merge_end_4800": test_screen_merge_end(1);
+      "screen_merge_end_2400": test_screen_merge_end(0);
+      "screen_same_tone":    test_screen_same_tone();
+      "screen_ignored_sightings": test_screen_ignored_sightings();
+      "screen_enable_mid_carrier": test_screen_enable_mid_carrier();
       "random":              test_random(400);
       default:               $fatal(1, "tb_cbd_allocator: no test named %s", name);
     endcase
