@@ -153,7 +153,7 @@ State       Meaning
 PENDING     new tone, waiting for confirmation
 TRACKED     confirmed tone that owns a context
 DROPPED     confirmed tone that found no free context
-IGNORED     tone seen first while allocation was disabled, or confirmed while disabled
+IGNORED     tone seen first while allocation was disabled, or confirmed while disabled or out of band
 ==========  ====================================================
 
 When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone and screen until it is freed, so a tone that outlives its record still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took at least one peak while pending, 5 bits, saturating at 31), its C, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can be freed while its context stays busy, and a context can be released long before its entry is freed.

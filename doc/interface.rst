@@ -185,7 +185,7 @@ The scanner and the allocator work frame by frame. The tick of frame f is the cy
 - Every per-burst setting is copied into the context at allocation: the segment's mode, rate and payload length, ``UW``, ``PILOT``, ``SYNC_THR``, ``UW_LIMIT`` and the loop gains of the burst's rate. A later write never changes a burst in flight.
 - Segment words go to a shadow copy. A write to ``SEG_COMMIT`` copies all four shadow entries to the active table at once. Detections use the active table of their frame's tick.
 - ``GUARD`` enters the start estimate when a tone is first seen.
-- Clearing allocation enable lets busy contexts finish. New tones seen while it is clear, and pending tones confirmed while it is clear, are ignored and never allocated later. Their entries stay until they age out, or until the end frame of their burst once they have been sighted C times (``architecture.rst``, Allocator). Clearing scanner enable stops frame processing from the next tick. Setting it again restarts the learning period.
+- Clearing allocation enable lets busy contexts finish. New tones seen while it is clear, and pending tones confirmed while it is clear, are ignored and never allocated later. Their entries stay until they age out, or until the end frame of their burst once they have been sighted C times within 24 frames (``architecture.rst``, Allocator). Clearing scanner enable stops frame processing from the next tick. Setting it again restarts the learning period.
 
 PSLVERR
 ~~~~~~~
@@ -255,7 +255,7 @@ This is a limit of the scanner's resolution. At 300 Hz one burst is always lost.
 Bursts near a confirmed burst
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A tone sighted C times (confirmed, or ignored while allocation is disabled) screens peaks until the end frame of the burst that its segment describes (``architecture.rst``, Allocator). A screened peak lies within 11/16 of the confirmed burst's symbol rate of its tone (3,300 Hz at 4,800 baud, 1,650 Hz at 2,400) and has a four-frame sum below a quarter of the confirmed tone's strongest one. It counts in ``CNT_PEAKS`` alone. The outcomes are:
+A tone sighted C times within 24 frames of its first sighting (confirmed, or ignored while allocation is disabled) screens peaks until the end frame of the burst that its segment describes, or of the longest burst when it has left every segment (``architecture.rst``, Allocator). A screened peak lies within 11/16 of the confirmed burst's symbol rate of its tone (3,300 Hz at 4,800 baud, 1,650 Hz at 2,400) and has a four-frame sum below a quarter of the confirmed tone's strongest one. It counts in ``CNT_PEAKS`` alone. The outcomes are:
 
 - A burst's own preamble lines and data spectrum give no detection while it is screened, whether the burst has a context, was dropped or was ignored, and whatever its record.
 - A burst that starts within that reach with less than about a quarter of the confirmed burst's carrier power is not detected while it is screened, and no counter records the loss.
