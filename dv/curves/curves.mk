@@ -166,9 +166,8 @@ model-lone-bursts-no-uw: $(LONE_BURSTS)
 # before the line to eight after it, in every mode and rate (about 25 CPU seconds)
 BUSY_LINE := $(CURVES_OUT)/cbd_busy_line
 
-# The first burst's lines and data spectrum give extra detections. The second burst also ends as
-# NO_UW in about one run in ten at 4,800 baud, and its carrier in the first burst's band spoils the
-# first burst's record in most runs.
+# A 2,400-baud OQPSK burst that starts late on the first burst's line can sink into its bin's floor,
+# which the first burst's data spectrum has kept near a passing bin up to the freeze limit
 .PHONY: model-busy-line
 KNOWN_ISSUES += model-busy-line
 model-busy-line: $(BUSY_LINE)
