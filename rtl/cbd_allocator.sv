@@ -75,6 +75,16 @@ module cbd_allocator #(
   localparam int unsigned LastMax = 2;
   localparam int unsigned EstimateOffset = 384;  // three frames
   localparam int unsigned BacklogLimit = 7424;
+  localparam int unsigned ScreenReach4800 = 2816;  // 3,300 Hz, 11/16 of the symbol rate
+  localparam int unsigned ScreenReach2400 = 1408;
+  localparam int unsigned BurstHead = 192;  // carrier, preamble and UW symbols
+  localparam int unsigned PilotBlock = 16;
+  localparam int unsigned SymbolsPerFrame4800 = 8;
+  localparam int unsigned SymbolsPerFrame2400 = 4;
+  localparam int unsigned ScreenTail = 6;  // frames after the last symbol
+  localparam int unsigned SymbolsW = 13;
+  localparam int unsigned ScreenW = 11;  // up to 1,138 frames for a 12-bit payload at 2,400 baud
+  localparam logic [ScreenW-1:0] StepMax = '1;
 
   // TYPES
 
@@ -97,6 +107,8 @@ module cbd_allocator #(
     logic [GuardW-1:0]       guard;      // guard setting of the first sighting
     cbd_pkg::rate_e          rate;
     logic [CtxW-1:0]         ctx;
+    logic                    screen;       // confirmed in a segment
+    logic [ScreenW-1:0]      frames_left;  // frames to the end frame of the screen
   } entry_t;
 
   typedef struct packed {
@@ -161,6 +173,7 @@ module cbd_allocator #(
   logic        [ NumEntries-1:0] match_first_q;  // one-hot
   logic                          free_hit_q;
   logic        [ NumEntries-1:0] free_first_q;  // one-hot
+  logic                          screened_q;
 
   // SEGMENT LOOKUP
 
@@ -218,20 +231,33 @@ module cbd_allocator #(
   logic                         free_hit;
   logic        [NumEntries-1:0] free_first;
 
-  // The distance is tested against both signs of the radius, which needs no negation of the
-  // difference
+  logic        [NumEntries-1:0] screen_hits;
+  logic                         screened;
+
+  // The distance is tested against both signs of the radius and of the screen's reach, which
+  // needs no negation of the difference
   logic signed [       ToneW:0] radius;
+  logic        [    PowerW+1:0] peak_power_times_four;
 
   assign radius = (ToneW + 1)'(radius_q);
+  assign peak_power_times_four = {peak_power_q, 2'b00};
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       logic signed [ToneW:0] difference;
+      logic signed [ToneW:0] reach;
       difference = (ToneW + 1)'(peak_tone_q) - (ToneW + 1)'(tones_q[e].tone);
+      reach = (tones_q[e].rate == cbd_pkg::Rate4800) ? (ToneW + 1)'(ScreenReach4800) :
+          (ToneW + 1)'(ScreenReach2400);
       match[e] = (tones_q[e].state != EntryFree) && (difference <= radius) &&
           (difference >= -radius);
+      screen_hits[e] = (tones_q[e].state != EntryFree) && tones_q[e].screen &&
+          (difference <= reach) && (difference >= -reach) &&
+          (peak_power_times_four < (PowerW + 2)'(tones_q[e].power));
     end
   end
+
+  assign screened = |screen_hits;
 
   // The lowest match and the lowest free entry are kept one-hot, so that no entry is ever
   // selected by an index past the end of the 48-entry table. The match takes each entry's
@@ -301,7 +327,9 @@ module cbd_allocator #(
       matched.near_slow ? ConfirmSightingsNear2400 : ConfirmSightings4800;
   assign confirm = match_hit_q && (matched_state == EntryPending) &&
       (seen >= confirm_sightings) && (matched_age < ConfirmWindow);
-  assign confirm_hits = segment_hits(confirm_tone, segments_q);
+  // A stronger sighting takes the peak's own segment hits, so the repeated lookup runs beside the
+  // compare of the two S and not after it
+  assign confirm_hits = stronger ? band_hits : segment_hits(matched_tone, segments_q);
 
   always_comb begin
     confirm_band_hit = 1'b0;
@@ -317,6 +345,20 @@ module cbd_allocator #(
   assign confirm_mode = segments_q[confirm_band].mode;
   assign confirm_rate = segments_q[confirm_band].rate;
   assign confirm_payload = segments_q[confirm_band].payload_len;
+
+  // The end frame of a screen is kept as the frames left to it. Each segment's count from the
+  // first sighting, less the entry's age, is formed before the segment found selects one.
+  logic [NumSegments-1:0][ScreenW-1:0] screen_frames_q;  // ceil(sps L / 128) + 6
+  logic [NumSegments-1:0][ScreenW-1:0] frames_left_by_segment;
+  logic [    ScreenW-1:0]              confirm_frames_left;
+
+  always_comb begin
+    for (int s = 0; s < NumSegments; s++) begin
+      frames_left_by_segment[s] = screen_frames_q[s] - ScreenW'(matched_age);
+    end
+  end
+
+  assign confirm_frames_left = frames_left_by_segment[confirm_band];
 
   always_comb begin
     context_free  = 1'b0;
@@ -365,7 +407,7 @@ module cbd_allocator #(
   logic                         marker_wrapped;
   logic        [FullFrameW-1:0] marker_frame;
   logic        [    FrameW-1:0] frame_step;
-  logic        [     StepW-1:0] step;
+  logic        [   ScreenW-1:0] step;
   release_t                     release_head;
   logic signed [    FrameW-1:0] release_slack;
   logic                         release_due;
@@ -376,12 +418,13 @@ module cbd_allocator #(
     count_frame[FullFrameW-1:FrameW] - (FullFrameW - FrameW)'(marker_wrapped), peak_frame_q
   };
   assign frame_step = peak_frame_q - frame_q;
-  assign step = (frame_step > FrameW'(AgeMax)) ? StepW'(AgeMax) : StepW'(frame_step);
+  assign step = (frame_step > FrameW'(StepMax)) ? StepMax : ScreenW'(frame_step);
 
   // The release state always comes before the aging, so the frame figures of the marker are
   // registered there and the aging and the start figures start from flops.
   logic [FullFrameW-1:0] marker_frame_q;
-  logic [     StepW-1:0] step_q;
+  logic [   ScreenW-1:0] step_q;  // saturating, above the frames left of any screen
+  logic [     StepW-1:0] age_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,6 +435,8 @@ module cbd_allocator #(
       step_q         <= step;
     end
   end
+
+  assign age_step = (step_q > ScreenW'(AgeMax)) ? StepW'(AgeMax) : StepW'(step_q);
 
   assign release_head  = releases_q[release_head_q];
   assign release_slack = peak_frame_q - release_head.frame;
@@ -410,10 +455,18 @@ module cbd_allocator #(
     for (int e = 0; e < NumEntries; e++) begin
       logic [StepW-1:0] since_last;
       logic [StepW-1:0] since_first;
-      since_last  = StepW'(tones_q[e].last) + step_q;
-      since_first = StepW'(tones_q[e].age) + step_q;
+      logic [  ScreenW:0] screen_left;  // with the borrow on top
+      since_last  = StepW'(tones_q[e].last) + age_step;
+      since_first = StepW'(tones_q[e].age) + age_step;
+      screen_left = {1'b0, tones_q[e].frames_left} - {1'b0, step_q};
       if (tones_q[e].state != EntryFree) begin
-        if (since_last > StepW'(LastMax)) begin
+        if (tones_q[e].screen) begin
+          if (screen_left[ScreenW]) begin
+            aged[e].state = EntryFree;
+          end else begin
+            aged[e].frames_left = screen_left[ScreenW-1:0];
+          end
+        end else if (since_last > StepW'(LastMax)) begin
           aged[e].state = EntryFree;
           expiring[e]   = (tones_q[e].state == EntryPending);
         end else begin
@@ -455,6 +508,11 @@ module cbd_allocator #(
     if (stronger) begin
       updated.tone  = peak_tone_q;
       updated.power = peak_power_q;
+    end
+    if (confirm && confirm_band_hit) begin
+      updated.screen      = 1'b1;
+      updated.frames_left = confirm_frames_left;
+      updated.rate        = confirm_rate;
     end
     if (confirm) begin
       if (!alloc_enable_q || !confirm_band_hit) begin
@@ -509,6 +567,8 @@ module cbd_allocator #(
         events_d.peak = 1'b1;
         if (!band_hit_q) begin
           events_d.out_of_band = 1'b1;
+        end else if (screened_q) begin
+          // Counted as a peak alone
         end else if (match_hit_q) begin
           events_d.merge = 1'b1;
           if (confirm) begin
@@ -548,7 +608,7 @@ module cbd_allocator #(
       end
 
       // Releases leave in the order they came, one a cycle. An entry still tracking the
-      // released context keeps its tone as DROPPED until it ages out.
+      // released context keeps its tone and screen as DROPPED until it is freed.
       StRelease: begin
         if (release_due) begin
           release_pop = 1'b1;
@@ -592,7 +652,7 @@ module cbd_allocator #(
     logic   age_write;
     logic   entry_clk;
 
-    assign apply_write = state_q == StApply && band_hit_q &&
+    assign apply_write = state_q == StApply && band_hit_q && !screened_q &&
         (match_hit_q ? match_first_q[e] : free_hit_q && free_first_q[e]);
     assign release_write = state_q == StRelease && release_due &&
         tones_q[e].state == EntryTracked && tones_q[e].ctx == release_head.ctx;
@@ -646,6 +706,7 @@ module cbd_allocator #(
       match_first_q <= '0;
       free_hit_q    <= 1'b0;
       free_first_q  <= '0;
+      screened_q    <= 1'b0;
     end else if (state_q == StLookup) begin
       band_hit_q    <= band_hit;
       band_index_q  <= band_index;
@@ -654,6 +715,7 @@ module cbd_allocator #(
       match_first_q <= match_first;
       free_hit_q    <= free_hit;
       free_first_q  <= free_first;
+      screened_q    <= screened;
     end
   end
 
@@ -713,6 +775,39 @@ module cbd_allocator #(
         estimate_base_q <= {estimate_high, estimate_low_q[LowW-1:0], FrameShift'(0)};
         start_floor_q   <= {floor_high, floor_low_q[LowW-1:0], FrameShift'(0)};
       end
+    end
+  end
+
+  // Frames of each segment's burst from the first sighting to the end frame, formed from the
+  // segments of the marker a cycle after the aging, like the start figures. The pilot blocks
+  // 16 floor((P - 1) / 256) are taken as 16 ceil(P / 256) - 16, which needs no sign.
+  logic [NumSegments-1:0][SymbolsW-1:0] burst_symbols;
+  logic [NumSegments-1:0][ ScreenW-1:0] screen_frames;
+
+  always_comb begin
+    for (int s = 0; s < NumSegments; s++) begin
+      logic [cbd_pkg::PayloadW-1:0] payload;
+      logic [cbd_pkg::PayloadW-8:0] blocks;
+      payload = segments_q[s].payload_len;
+      blocks = (cbd_pkg::PayloadW - 7)'(payload[cbd_pkg::PayloadW-1:8]) +
+          (cbd_pkg::PayloadW - 7)'(|payload[7:0]);
+      burst_symbols[s] = SymbolsW'(BurstHead - PilotBlock) + SymbolsW'(payload) +
+          SymbolsW'(blocks) * SymbolsW'(PilotBlock);
+      if (segments_q[s].rate == cbd_pkg::Rate4800) begin
+        screen_frames[s] = ScreenW'((burst_symbols[s] + SymbolsW'(SymbolsPerFrame4800 - 1)) /
+            SymbolsW'(SymbolsPerFrame4800)) + ScreenW'(ScreenTail);
+      end else begin
+        screen_frames[s] = ScreenW'((burst_symbols[s] + SymbolsW'(SymbolsPerFrame2400 - 1)) /
+            SymbolsW'(SymbolsPerFrame2400)) + ScreenW'(ScreenTail);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      screen_frames_q <= '0;
+    end else if (aged_q) begin
+      screen_frames_q <= screen_frames;
     end
   end
 
@@ -902,6 +997,19 @@ module cbd_allocator #(
   else
     $error("cbd_allocator: peak of frame %0d after the marker of frame %0d", peak_frame_q, frame_q);
 
+  events_t peak_only;
+
+  always_comb begin
+    peak_only      = '0;
+    peak_only.peak = 1'b1;
+  end
+
+  screened_silent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StApply && band_hit_q && screened_q |->
+      entry_write == '0 && !token_load && busy_d == busy_q && events_d == peak_only)
+  else $error("cbd_allocator: a screened peak wrote an entry or raised an event");
+
   // Tone table banks. Each gate takes its entry's write, so the checks are that the write marks
   // every change of the next-state logic and, in the runs with the gates open, that an entry
   // without a write holds.
@@ -910,6 +1018,19 @@ module cbd_allocator #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !entry_write[e] |-> tones_d[e] == tones_q[e])
     else $error("cbd_allocator: tone entry %0d changes in a step that does not write it", e);
+
+    screen_not_pending_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(tones_q[e].screen && tones_q[e].state == EntryPending))
+    else $error("cbd_allocator: tone entry %0d is pending with a screen", e);
+
+    // A screen keeps the tone and S of its confirmation until the entry is taken again
+    screen_held_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tones_q[e].screen && tones_d[e].screen |->
+        tones_d[e].tone == tones_q[e].tone && tones_d[e].power == tones_q[e].power &&
+        tones_d[e].rate == tones_q[e].rate)
+    else $error("cbd_allocator: tone entry %0d changed its screen's tone, S or rate", e);
 
     tone_entry_in_domain_a :
     assert property (@(posedge free_clk_i) disable iff (!rst_ni) entry_write[e] |-> enable_o)
