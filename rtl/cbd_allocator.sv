@@ -62,15 +62,15 @@ module cbd_allocator #(
   localparam int unsigned SegmentW = 2;
   localparam int unsigned FifoW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
   localparam int unsigned LastW = 2;
-  localparam int unsigned AgeW = 5;
-  localparam int unsigned StepW = 6;
+  localparam int unsigned AgeW = 6;
+  localparam int unsigned StepW = AgeW + 1;
   localparam logic [AgeW-1:0] AgeMax = '1;
   localparam int unsigned SeenW = 5;
   localparam logic [SeenW-1:0] SeenMax = '1;
   localparam logic [SeenW-1:0] ConfirmSightings4800 = 5'd10;
   localparam logic [SeenW-1:0] ConfirmSightingsNear2400 = 5'd14;  // may be a 2,400-baud line
   localparam logic [SeenW-1:0] ConfirmSightings2400 = 5'd16;
-  localparam logic [AgeW-1:0] ConfirmWindow = 5'd24;
+  localparam logic [AgeW-1:0] ConfirmWindow = 6'd24;
   localparam int unsigned LineReach = 1024;  // 1,200 Hz, half the 2,400-baud symbol rate
   localparam int unsigned LastMax = 2;
   localparam int unsigned EstimateOffset = 384;  // three frames
@@ -79,12 +79,23 @@ module cbd_allocator #(
   localparam int unsigned ScreenReach2400 = 1408;
   localparam int unsigned BurstHead = 192;  // carrier, preamble and UW symbols
   localparam int unsigned PilotBlock = 16;
-  localparam int unsigned SymbolsPerFrame4800 = 8;
-  localparam int unsigned SymbolsPerFrame2400 = 4;
+  localparam int unsigned FrameSymbolShift4800 = 3;  // 8 symbols a frame
+  localparam int unsigned FrameSymbolShift2400 = 2;
   localparam int unsigned ScreenTail = 6;  // frames after the last symbol
   localparam int unsigned SymbolsW = 13;
   localparam int unsigned ScreenW = 11;  // up to 1,138 frames for a 12-bit payload at 2,400 baud
   localparam logic [ScreenW-1:0] StepMax = '1;
+  localparam logic [AgeW-1:0] MergeEnd4800 = 6'(16 + ScreenTail);  // 128 carrier symbols
+  localparam logic [AgeW-1:0] MergeEnd2400 = 6'(32 + ScreenTail);
+
+  // A tone that has left every segment at its confirmation is screened for the longest burst
+  localparam int unsigned LongestPayload = 2048;
+  localparam int unsigned LongestSymbols = BurstHead + LongestPayload +
+      PilotBlock * ((LongestPayload - 1) >> 8);
+  localparam logic [ScreenW-1:0] LongestFrames4800 = ScreenW'(
+      ((LongestSymbols + (1 << FrameSymbolShift4800) - 1) >> FrameSymbolShift4800) + ScreenTail);
+  localparam logic [ScreenW-1:0] LongestFrames2400 = ScreenW'(
+      ((LongestSymbols + (1 << FrameSymbolShift2400) - 1) >> FrameSymbolShift2400) + ScreenTail);
 
   // TYPES
 
@@ -102,12 +113,12 @@ module cbd_allocator #(
     logic [PowerW-1:0]       power;      // S of the strongest sighting while pending
     logic [LastW-1:0]        last;       // frames since the last sighting
     logic [AgeW-1:0]         age;        // frames since the first sighting, saturating
-    logic [SeenW-1:0]        seen;       // frames with a sighting while pending, saturating
+    logic [SeenW-1:0]        seen;       // frames with a sighting before the screen, saturating
     logic                    near_slow;  // an enabled 2,400-baud segment lies within line reach
     logic [GuardW-1:0]       guard;      // guard setting of the first sighting
     cbd_pkg::rate_e          rate;
     logic [CtxW-1:0]         ctx;
-    logic                    screen;       // confirmed in a segment
+    logic                    screen;       // confirmed, or sighted C times while ignored
     logic [ScreenW-1:0]      frames_left;  // frames to the end frame of the screen
   } entry_t;
 
@@ -242,14 +253,19 @@ module cbd_allocator #(
   assign radius = (ToneW + 1)'(radius_q);
   assign peak_power_times_four = {peak_power_q, 2'b00};
 
+  // A confirmed entry past its merge end only screens, and neither merges nor takes the refresh of
+  // a screened peak.
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       logic signed [ToneW:0] difference;
       logic signed [ToneW:0] reach;
+      logic                  merge_ended;
       difference = (ToneW + 1)'(peak_tone_q) - (ToneW + 1)'(tones_q[e].tone);
       reach = (tones_q[e].rate == cbd_pkg::Rate4800) ? (ToneW + 1)'(ScreenReach4800) :
           (ToneW + 1)'(ScreenReach2400);
-      match[e] = (tones_q[e].state != EntryFree) && (difference <= radius) &&
+      merge_ended = tones_q[e].screen && (tones_q[e].age >
+          ((tones_q[e].rate == cbd_pkg::Rate4800) ? MergeEnd4800 : MergeEnd2400));
+      match[e] = (tones_q[e].state != EntryFree) && !merge_ended && (difference <= radius) &&
           (difference >= -radius);
       screen_hits[e] = (tones_q[e].state != EntryFree) && tones_q[e].screen &&
           (difference <= reach) && (difference >= -reach) &&
@@ -283,6 +299,7 @@ module cbd_allocator #(
   // CONFIRMATION
 
   entry_state_e                           matched_state;
+  logic                                   counting;
   logic signed    [            ToneW-1:0] matched_tone;
   logic           [             AgeW-1:0] matched_age;
   logic           [            SeenW-1:0] seen;
@@ -292,6 +309,7 @@ module cbd_allocator #(
   logic signed    [            ToneW-1:0] confirm_tone;
   cbd_pkg::rate_e                         matched_rate;
   logic           [            SeenW-1:0] confirm_sightings;
+  logic                                   screen_load;
   logic                                   confirm;
   logic           [      NumSegments-1:0] confirm_hits;
   logic                                   confirm_band_hit;
@@ -299,6 +317,7 @@ module cbd_allocator #(
   cbd_pkg::mode_e                         confirm_mode;
   cbd_pkg::rate_e                         confirm_rate;
   logic           [cbd_pkg::PayloadW-1:0] confirm_payload;
+  logic           [          ScreenW-1:0] confirm_frames_left;
   logic                                   context_free;
   logic           [             CtxW-1:0] context_index;
   entry_t                                 matched;
@@ -317,16 +336,22 @@ module cbd_allocator #(
   assign matched_rate = matched.rate;
   assign matched_power = matched.power;
 
+  // An IGNORED entry with no screen counts its sightings like a PENDING one, and the C-th gives
+  // it a screen alone
+  assign counting = (matched_state == EntryPending) || (matched_state == EntryIgnored &&
+      !matched.screen);
+
   // A stronger sighting while pending moves the tone before the confirmation looks at it
-  assign stronger = (matched_state == EntryPending) && (peak_power_q > matched_power);
+  assign stronger = counting && (peak_power_q > matched_power);
   assign confirm_tone = stronger ? peak_tone_q : matched_tone;
   // One sighting a frame: an entry that already took a peak in this frame has a last of zero
   assign seen = ((matched.last != '0) && (matched.seen != SeenMax)) ? matched.seen + 1'b1 :
       matched.seen;
   assign confirm_sightings = (matched_rate == cbd_pkg::Rate2400) ? ConfirmSightings2400 :
       matched.near_slow ? ConfirmSightingsNear2400 : ConfirmSightings4800;
-  assign confirm = match_hit_q && (matched_state == EntryPending) &&
-      (seen >= confirm_sightings) && (matched_age < ConfirmWindow);
+  assign screen_load = match_hit_q && counting && (seen >= confirm_sightings) &&
+      (matched_age < ConfirmWindow);
+  assign confirm = screen_load && (matched_state == EntryPending);
   // A stronger sighting takes the peak's own segment hits, so the repeated lookup runs beside the
   // compare of the two S and not after it
   assign confirm_hits = stronger ? band_hits : segment_hits(matched_tone, segments_q);
@@ -350,7 +375,7 @@ module cbd_allocator #(
   // first sighting, less the entry's age, is formed before the segment found selects one.
   logic [NumSegments-1:0][ScreenW-1:0] screen_frames_q;  // ceil(sps L / 128) + 6
   logic [NumSegments-1:0][ScreenW-1:0] frames_left_by_segment;
-  logic [    ScreenW-1:0]              confirm_frames_left;
+  logic [    ScreenW-1:0]              longest_frames_left;
 
   always_comb begin
     for (int s = 0; s < NumSegments; s++) begin
@@ -358,7 +383,10 @@ module cbd_allocator #(
     end
   end
 
-  assign confirm_frames_left = frames_left_by_segment[confirm_band];
+  assign longest_frames_left = ((matched_rate == cbd_pkg::Rate4800) ? LongestFrames4800 :
+      LongestFrames2400) - ScreenW'(matched_age);
+  assign confirm_frames_left = confirm_band_hit ? frames_left_by_segment[confirm_band] :
+      longest_frames_left;
 
   always_comb begin
     context_free  = 1'b0;
@@ -465,6 +493,7 @@ module cbd_allocator #(
             aged[e].state = EntryFree;
           end else begin
             aged[e].frames_left = screen_left[ScreenW-1:0];
+            aged[e].age = (since_first > StepW'(AgeMax)) ? AgeMax : AgeW'(since_first);
           end
         end else if (since_last > StepW'(LastMax)) begin
           aged[e].state = EntryFree;
@@ -502,17 +531,19 @@ module cbd_allocator #(
   always_comb begin
     updated      = matched;
     updated.last = '0;
-    if (matched_state == EntryPending) begin
+    if (counting) begin
       updated.seen = seen;
     end
     if (stronger) begin
       updated.tone  = peak_tone_q;
       updated.power = peak_power_q;
     end
-    if (confirm && confirm_band_hit) begin
+    if (screen_load) begin
       updated.screen      = 1'b1;
       updated.frames_left = confirm_frames_left;
-      updated.rate        = confirm_rate;
+      if (confirm_band_hit) begin
+        updated.rate = confirm_rate;
+      end
     end
     if (confirm) begin
       if (!alloc_enable_q || !confirm_band_hit) begin
@@ -568,7 +599,13 @@ module cbd_allocator #(
         if (!band_hit_q) begin
           events_d.out_of_band = 1'b1;
         end else if (screened_q) begin
-          // Counted as a peak alone
+          // Counted as a peak alone. It keeps the entry the merge would pick from ageing, and
+          // from counting a later peak of this frame as a sighting.
+          for (int e = 0; e < NumEntries; e++) begin
+            if (match_first_q[e]) begin
+              tones_d[e].last = '0;
+            end
+          end
         end else if (match_hit_q) begin
           events_d.merge = 1'b1;
           if (confirm) begin
@@ -641,8 +678,8 @@ module cbd_allocator #(
   // TONE TABLE
 
   // Each entry has its own gate, opened by the steps that change it: the apply step for the
-  // matched or the free entry, the release step for an entry tracking the released context, and
-  // the age step for every entry in use.
+  // matched or the free entry (for a screened peak, the matched entry alone), the release step
+  // for an entry tracking the released context, and the age step for every entry in use.
   logic [NumEntries-1:0] entry_write;
 
   for (genvar e = 0; e < NumEntries; e++) begin : g_entry
@@ -652,8 +689,8 @@ module cbd_allocator #(
     logic   age_write;
     logic   entry_clk;
 
-    assign apply_write = state_q == StApply && band_hit_q && !screened_q &&
-        (match_hit_q ? match_first_q[e] : free_hit_q && free_first_q[e]);
+    assign apply_write = state_q == StApply && band_hit_q &&
+        (match_hit_q ? match_first_q[e] : !screened_q && free_hit_q && free_first_q[e]);
     assign release_write = state_q == StRelease && release_due &&
         tones_q[e].state == EntryTracked && tones_q[e].ctx == release_head.ctx;
     assign age_write = state_q == StAge && tones_q[e].state != EntryFree;
@@ -794,11 +831,11 @@ module cbd_allocator #(
       burst_symbols[s] = SymbolsW'(BurstHead - PilotBlock) + SymbolsW'(payload) +
           SymbolsW'(blocks) * SymbolsW'(PilotBlock);
       if (segments_q[s].rate == cbd_pkg::Rate4800) begin
-        screen_frames[s] = ScreenW'((burst_symbols[s] + SymbolsW'(SymbolsPerFrame4800 - 1)) /
-            SymbolsW'(SymbolsPerFrame4800)) + ScreenW'(ScreenTail);
+        screen_frames[s] = ScreenW'((burst_symbols[s] + SymbolsW'((1 << FrameSymbolShift4800) - 1))
+            >> FrameSymbolShift4800) + ScreenW'(ScreenTail);
       end else begin
-        screen_frames[s] = ScreenW'((burst_symbols[s] + SymbolsW'(SymbolsPerFrame2400 - 1)) /
-            SymbolsW'(SymbolsPerFrame2400)) + ScreenW'(ScreenTail);
+        screen_frames[s] = ScreenW'((burst_symbols[s] + SymbolsW'((1 << FrameSymbolShift2400) - 1))
+            >> FrameSymbolShift2400) + ScreenW'(ScreenTail);
       end
     end
   end
@@ -1004,11 +1041,27 @@ module cbd_allocator #(
     peak_only.peak = 1'b1;
   end
 
+  events_t merge_only;
+
+  always_comb begin
+    merge_only       = '0;
+    merge_only.peak  = 1'b1;
+    merge_only.merge = 1'b1;
+  end
+
   screened_silent_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StApply && band_hit_q && screened_q |->
-      entry_write == '0 && !token_load && busy_d == busy_q && events_d == peak_only)
-  else $error("cbd_allocator: a screened peak wrote an entry or raised an event");
+      (entry_write & ~match_first_q) == '0 && !token_load && busy_d == busy_q &&
+      events_d == peak_only)
+  else $error("cbd_allocator: a screened peak wrote beyond its refresh or raised an event");
+
+  ignored_screen_silent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StApply && band_hit_q && !screened_q && screen_load &&
+      matched_state == EntryIgnored |->
+      !token_load && busy_d == busy_q && events_d == merge_only && updated.state == EntryIgnored)
+  else $error("cbd_allocator: an ignored tone that took its screen raised an event");
 
   // Tone table banks. Each gate takes its entry's write, so the checks are that the write marks
   // every change of the next-state logic and, in the runs with the gates open, that an entry
@@ -1018,6 +1071,21 @@ module cbd_allocator #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !entry_write[e] |-> tones_d[e] == tones_q[e])
     else $error("cbd_allocator: tone entry %0d changes in a step that does not write it", e);
+
+    // A screened peak changes the last sighting of the entry it refreshes and nothing else
+    entry_t refreshed;
+
+    always_comb begin
+      refreshed = tones_q[e];
+      if (match_first_q[e]) begin
+        refreshed.last = '0;
+      end
+    end
+
+    screened_refresh_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q == StApply && band_hit_q && screened_q |-> tones_d[e] == refreshed)
+    else $error("cbd_allocator: a screened peak changed more of tone entry %0d than its last", e);
 
     screen_not_pending_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
