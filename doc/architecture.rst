@@ -802,7 +802,7 @@ Bank                               Bits            Write                        
 ``buffer_q`` rows                  32 per row      ``load_data_q`` for the two rows loaded,      the write
                                                    the accepted decimated sample for its row
                                                    (matched filter)
-``tones_q[e]``                     79 per entry    ``entry_write[e]`` (allocator)                the write
+``tones_q[e]``                     98 per entry    ``entry_write[e]`` (allocator)                the write
 RW register words                  32 per word     ``write`` to that word                        ``write_due_q`` and ``decode_q.word`` of that word
 shadow segment words               per word        ``write`` to that word                        ``write_due_q`` and ``decode_q.word`` of that word
 active segment table               all             ``seg_commit``                                ``commit_due_q``

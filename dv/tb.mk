@@ -20,18 +20,15 @@ TB_TESTS += reset-overrun overrun
 TB_TESTS += write-tick
 TB_TESTS += uw-limit-low
 TB_TESTS += capacity-two-frames shoulder-neighbour
+TB_TESTS += lone-line busy-line
 
-# A lone OQPSK burst must give one detection and one OK record with its payload
-TB_KNOWN_ISSUES := lone-line
-# Two BPSK bursts, the second on the upper line of the first, must give one detection and one
-# OK record each
-TB_KNOWN_ISSUES += busy-line
+TB_KNOWN_ISSUES :=
 
 # A test is named by its target; its seed name is the target with underscores, unless
 # TB_SEED_<target> picks another
 TB_SEED_capacity-two-frames := top_capacity_two_frames_1
-# On these names a lower preamble line is confirmed in frame 34, on one of 151 names tried for
-# lone-line and one of 41 for busy-line
+# On these names the model without the allocator's screen confirms a lower preamble line in frame
+# 34, on one of 151 names tried for lone-line and one of 41 for busy-line
 TB_SEED_lone-line := top_lone_line_13
 TB_SEED_busy-line := top_busy_line_27
 tb_seed = $(or $(TB_SEED_$(1)),top_$(subst -,_,$(1)))

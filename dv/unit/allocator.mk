@@ -5,12 +5,7 @@ ALLOCATOR_TESTS := thirty_two_tones drop_thirty_third preamble_lines confirm_win
 	two_peaks_a_frame near_slow_segment enable_mid_carrier out_of_band merge_rule \
 	strongest_sighting busy_line segment_commit late_peaks release_rule release_with_marker expiry \
 	tone_full start_sample frame_wrap
-
-# The screens of confirmed entries, held to the end frame of their burst, their merge end, the
-# screens of ignored and out-of-band tones, and the random run, in which the screens hold back some
-# peaks. The allocator RTL has none of these rules yet, and every test here fails on it.
-KNOWN_ISSUES += test-allocator-screen
-ALLOCATOR_SCREEN_TESTS := screen_reach_4800 screen_reach_2400 screen_power screen_wide \
+ALLOCATOR_TESTS += screen_reach_4800 screen_reach_2400 screen_power screen_wide \
 	screen_entries screen_same_frame screen_release screen_two_contexts screen_mixed_rates \
 	screen_rate_commit screen_line_burst screen_counters screen_dropped screen_end_4800 \
 	screen_end_2400 screen_end_commit screen_ignored screen_out_of_band screen_gap \
@@ -21,14 +16,9 @@ allocator_comma := ,
 allocator_space := $(subst ,, )
 allocator_list = $(subst $(allocator_space),$(allocator_comma),$(strip $(1)))
 
-.PHONY: test-allocator test-allocator-screen
+.PHONY: test-allocator
 
 test-allocator:
 	mkdir -p $(BUILD)/allocator
 	$(SIM_RUN) -f $(ALLOCATOR_FILES) --top tb_cbd_allocator \
 		+TESTS=$(call allocator_list,$(ALLOCATOR_TESTS)) 2>&1 | tee $(BUILD)/allocator/test.log
-
-test-allocator-screen:
-	mkdir -p $(BUILD)/allocator
-	$(SIM_RUN) -f $(ALLOCATOR_FILES) --top tb_cbd_allocator \
-		+TESTS=$(call allocator_list,$(ALLOCATOR_SCREEN_TESTS)) 2>&1 | tee $(BUILD)/allocator/screen.log
