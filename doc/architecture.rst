@@ -145,7 +145,7 @@ Peaks leave through a FIFO in bin order 0 to 255 with the tone, ``S[k]`` and the
 Allocator
 ---------
 
-The tone table holds 48 entries in flops, compared in parallel with every peak. An entry is free or holds a tone in one of four states:
+The tone table holds 48 entries in flops, compared in parallel with every peak, and the screen table 48 screens, also in flops and compared in parallel. An entry is free or holds a tone in one of four states:
 
 ==========  ====================================================
 State       Meaning
@@ -156,9 +156,9 @@ DROPPED     confirmed tone that found no free context
 IGNORED     tone seen first while allocation was disabled, or confirmed while disabled or out of band
 ==========  ====================================================
 
-When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone and screen until it is freed, so a tone that outlives its record still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took at least one peak while pending, 5 bits, saturating at 31), its C, its start estimate, its rate and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can be freed while its context stays busy, and a context can be released long before its entry is freed.
+When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took at least one peak while pending, 5 bits, saturating at 31), its C, its start estimate, its rate, whether it has loaded a screen and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
 
-A confirmed entry holds a screen until its end frame E (see Frame marker and Peaks), and takes merges only until its merge end M, the end of its carrier. Its tone and S no longer change, and its rate is set to the rate of the screen's segment. The screen's reach R is 2,816 (3,300 Hz, 11/16 of the symbol rate) at 4,800 baud and 1,408 (1,650 Hz) at 2,400 baud.
+A screen is loaded when a tone is sighted C times (Peaks, step 5) and lasts to the end frame E of the burst that its segment describes, whatever becomes of the tone's entry or context. It holds the tone and S of the entry after that sighting, a rate and E. Its reach R is 2,816 (3,300 Hz, 11/16 of the symbol rate) at 4,800 baud and 1,408 (1,650 Hz) at 2,400 baud.
 
 Frame marker
 ~~~~~~~~~~~~
@@ -166,7 +166,7 @@ Frame marker
 When the marker of frame f arrives, in this order:
 
 1. Releases are applied, following the release rule of ``interface.rst``. A released context leaves the busy set.
-2. Entries with a screen and ``f > E``, and entries without a screen and with ``f - last > 2``, are freed. A freed PENDING entry counts as expired.
+2. TRACKED entries with ``f - last > 6`` and other entries with ``f - last > 2`` are freed. A freed PENDING entry counts as expired. Screens with ``f > E`` are freed.
 3. The settings are taken from the snapshot at the tick of frame f: allocation enable, merge radius, guard, the active segment table and every per-burst setting.
 
 Peaks
@@ -176,9 +176,9 @@ Each peak of frame f is handled in bin order:
 
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
-3. Screen: the peak is dropped when any entry with a screen has ``|tone - tone_e| <= R_e`` and ``4 S < S_e``, where tone_e, S_e and R_e are that entry's tone, S and reach, and S is the peak's 34-bit moving sum. The difference is that of the signed tones, without wrap, as in the merge. Entries confirmed by earlier peaks of the same frame screen at once. A screened peak sets the last sighting of the entry that step 4 would pick for it to f, and does nothing else: it gives no sighting, changes no tone or S, confirms nothing and starts no entry. No counter but the peak counter counts it.
-4. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak, leaving out entries with a screen and ``f > M``. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, or IGNORED with no screen yet, n increments if its last sighting was before f (so an entry counts one sighting a frame, and none after a screened peak of the same frame), and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
-5. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. An IGNORED entry with no screen takes its screen in the same way and stays IGNORED, with no counter. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. The entry then takes its screen, with ``E = first + ceil(sps L / 128) + 6`` and ``M = first + sps + 6`` for the segment's samples per symbol (16 at 4,800 baud, 32 at 2,400) and ``L = 192 + P + 16 floor((P - 1) / 256)`` symbols for its payload length P. E covers the burst's carrier, preamble, UW, payload and pilot blocks from the first sighting, and six frames for the start of the burst within the first sighting's frame and the tail of the four-frame sum. M covers the 128 carrier symbols the same way. When the tone has left every segment, the screen takes the entry's own rate and P = 2,048. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
+3. Screen: the peak is dropped when any screen has ``|tone - tone_s| <= R_s`` and ``4 S < S_s``, where tone_s, S_s and R_s are that screen's tone, S and reach, and S is the peak's 34-bit moving sum. The difference is that of the signed tones, without wrap, as in the merge. Screens loaded by earlier peaks of the same frame apply at once. A screened peak sets the last sighting of the entry that step 4 would pick for it to f, and does nothing else: it gives no sighting, changes no tone or S, confirms nothing and starts no entry. No counter but the peak counter counts it.
+4. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, or IGNORED and has loaded no screen, n increments if its last sighting was before f (so an entry counts one sighting a frame, and none after a screened peak of the same frame), and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
+5. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. An IGNORED entry that has loaded no screen loads one in the same way and stays IGNORED, with no counter. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. The entry then loads a screen into the lowest free screen, with the segment's rate and ``E = first + ceil(sps L / 128) + 6`` for its samples per symbol (16 at 4,800 baud, 32 at 2,400) and ``L = 192 + P + 16 floor((P - 1) / 256)`` symbols for its payload length P. E covers the burst's carrier, preamble, UW, payload and pilot blocks from the first sighting, and six frames for the start of the burst within the first sighting's frame and the tail of the four-frame sum. When the tone has left every segment, the screen takes the entry's own rate and P = 2,048. With no free screen, none is loaded. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
 6. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
 Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble of a burst shows lines at f +- Rs/2 for at most ``(32 sps + 640) / 128`` frames, 9 at 4,800 baud and 13 at 2,400 baud, so each C is one more than the longest line that can fall in the entry's segment. A 2,400-baud line lies 1,200 Hz from its carrier and can fall in a neighbouring 4,800-baud segment, which is why such entries near a 2,400-baud segment need 14. At 2,400 baud C is 16, which also leaves room for the RRC tails. A noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames. A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop.
@@ -187,16 +187,15 @@ The count alone did not keep a burst's own spectrum out. Right after the preambl
 
 - A burst's preamble lines and data spectrum lie within 0.675 Rs of its carrier, and each of their peaks holds a small part of its power, because a 32-symbol line shows in a four-frame sum for only a few frames and the data spectrum spreads over about 22 bins at 4,800 baud and 11 at 2,400. On the model without the screen, the sightings of the extra entries of single bursts (``model-lone-bursts``) lay at a median of 0.11 (lines) to 0.22 (data spectrum) of the carrier's S, and at most 0.52.
 - The sightings of real carriers before their confirmation in the capacity runs (grid and comb, starts within 2 and 6 frames, 101 seeds each) never fell below 0.348 of the S of a confirmed entry within reach, and 0.39 in the comb, where a BPSK carrier lies beside carriers of twice its power. A threshold of a half would cut 8% to 13% of those sightings, and one of an eighth left 10 of 54 extra entries with C sightings.
-- The entry keeps its tone and merges its own carrier until M, so a carrier hidden for three frames is not confirmed a second time. From M it only screens, so a later burst on the same tone, or one after a carrier that stopped early, starts an entry of its own when its S is a quarter of the first one's or more.
+- The screen is kept apart from the tone's entry, which merges its own carrier for as long as it is seen and ages out as before, so a steady tone is never allocated again, and a later burst on the same tone, or one after a carrier that stopped early, starts an entry of its own when its S is a quarter of the first one's or more. A TRACKED entry ages out only after six frames without a sighting, so a carrier hidden for three to six frames right after its confirmation, as by a neighbour's data spectrum, is not confirmed a second time.
 - A carrier on another burst's preamble line beats with the line in its own bin, so its S can fall under the screen for a few frames. The screened peaks keep its PENDING entry from ageing, so it keeps the sightings it has.
 
 The screen has these limits:
 
 - A burst that starts within reach of a confirmed one with less than a quarter of its S is screened until E, and is not detected if it has ended by then. At the same rate its carrier lies in the other burst's band, where the first review of the rule found it could not be demodulated (K4 in ``design_review.rst``). The reach also covers a 2,400-baud burst up to 3,300 Hz from a 4,800-baud one, partly outside the other's band.
 - A carrier below about a third of a confirmed neighbour's S that starts well after the neighbour's confirmation loses the frames of its four-frame sum's rise and fall to the screen. With C = 14 it is then never confirmed, and with C = 10 it can miss C (K3, K18).
-- E and M come from the segment table and the first sighting. A burst longer than its segment's payload length is unscreened after E, and an entry whose first sighting came before its own carrier (a burst that merged into another burst's line entry) ends its screen early by as much.
-- A burst within the merge radius of a confirmed one before that one's M merges into it and is not detected.
-- Confirmed entries hold their table entries until E, so with 32 bursts tracked and 16 dropped or ignored on air a new tone finds the table full.
+- E comes from the segment table and the first sighting. A burst longer than its segment's payload length is unscreened after E, and an entry whose first sighting came before its own carrier (a burst that merged into another burst's line entry) ends its screen early by as much.
+- With more than 48 screens due at once, a later confirmation loads none, and its burst's own lines and data spectrum are unscreened. That needs 48 tones sighted C times within one burst's length, well beyond the 32 contexts.
 
 A real burst at the power of a confirmed one or above, on its preamble line, gets one detection and one record (``model-busy-line``, below), but when it starts after the line's own entry it takes that entry's first sighting and start estimate, which can lie about 90 symbols before its carrier.
 

@@ -185,7 +185,7 @@ The scanner and the allocator work frame by frame. The tick of frame f is the cy
 - Every per-burst setting is copied into the context at allocation: the segment's mode, rate and payload length, ``UW``, ``PILOT``, ``SYNC_THR``, ``UW_LIMIT`` and the loop gains of the burst's rate. A later write never changes a burst in flight.
 - Segment words go to a shadow copy. A write to ``SEG_COMMIT`` copies all four shadow entries to the active table at once. Detections use the active table of their frame's tick.
 - ``GUARD`` enters the start estimate when a tone is first seen.
-- Clearing allocation enable lets busy contexts finish. New tones seen while it is clear, and pending tones confirmed while it is clear, are ignored and never allocated later. Their entries stay until they age out, or until the end frame of their burst once they have been sighted C times within 24 frames (``architecture.rst``, Allocator). Clearing scanner enable stops frame processing from the next tick. Setting it again restarts the learning period.
+- Clearing allocation enable lets busy contexts finish. New tones seen while it is clear, and pending tones confirmed while it is clear, are ignored for as long as they are seen and are never allocated later. Once sighted C times within 24 frames they screen like confirmed tones (see "Bursts near a confirmed burst"). Clearing scanner enable stops frame processing from the next tick. Setting it again restarts the learning period.
 
 PSLVERR
 ~~~~~~~
@@ -259,5 +259,6 @@ A tone sighted C times within 24 frames of its first sighting (confirmed, or ign
 
 - A burst's own preamble lines and data spectrum give no detection while it is screened, whether the burst has a context, was dropped or was ignored, and whatever its record.
 - A burst that starts within that reach with less than about a quarter of the confirmed burst's carrier power is not detected while it is screened, and no counter records the loss.
-- A burst within the merge radius of a confirmed one before the end of that one's carrier merges into its entry and is not detected.
+- A burst within the merge radius of a tone that is still seen merges into that tone's entry and is not detected, as before the screen.
+- With more than 48 screens due at once, a later confirmation loads none.
 - A burst at the confirmed burst's carrier power or above, on its preamble line, gets exactly one detection and one record. While the two bursts overlap, the status and payload of both records are not specified.

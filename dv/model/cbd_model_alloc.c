@@ -4,6 +4,7 @@
 #include "cbd_model_int.h"
 
 #define MAX_AGE 2
+#define MAX_AGE_TRACKED 6 /* bridges a carrier hidden for a few frames */
 #define CONFIRM_4800 10
 #define CONFIRM_2400 16
 #define CONFIRM_NEAR_2400 14 /* 4,800-baud entry that can be a 2,400-baud preamble line */
@@ -11,7 +12,7 @@
 #define LINE_REACH 1024 /* 1,200 Hz, half the 2,400-baud symbol rate */
 #define SCREEN_4800 2816 /* 3,300 Hz, 11/16 of the symbol rate */
 #define SCREEN_2400 1408
-#define SCREEN_SHIFT 2 /* a peak below a quarter of a confirmed entry's S is screened */
+#define SCREEN_SHIFT 2 /* a peak below a quarter of a screen's S is screened */
 #define SCREEN_TAIL 6 /* frames after the burst's last symbol, from its first sighting */
 #define BURST_HEAD 192 /* carrier, preamble and UW symbols */
 #define LONGEST_PAYLOAD 2048
@@ -19,9 +20,15 @@
 
 typedef struct tone_entry {
   int state, tone, rate, ctx, confirm_after, seen; /* seen: frames with a sighting */
-  int screen;                                       /* confirmed: screens until frame end */
-  long long first, last, start, power, end, merge_end; /* takes merges until frame merge_end */
+  int screened;                                     /* has loaded its screen */
+  long long first, last, start, power;
 } tone_entry;
+
+/* A screen lasts to the end frame of the burst of a confirmed tone */
+typedef struct screen_slot {
+  int used, tone, rate;
+  long long power, end;
+} screen_slot;
 
 typedef struct token {
   long long frame, start;
@@ -32,6 +39,7 @@ typedef struct token {
 
 static struct {
   tone_entry table[CBD_TONES];
+  screen_slot screens[CBD_TONES];
   unsigned busy;
   int ctx_of_release[CBD_CONTEXTS];
   long long stamp_of_release[CBD_CONTEXTS];
@@ -119,7 +127,10 @@ void cbd_alloc_marker(long long frame, const cbd_regs *snapshot) {
   /* releases by the release rule */
   for (int r = 0; r < alloc.releases; r++) {
     if (alloc.stamp_of_release[r] < limit) {
-      alloc.busy &= ~(1u << alloc.ctx_of_release[r]);
+      int ctx = alloc.ctx_of_release[r];
+      alloc.busy &= ~(1u << ctx);
+      for (int e = 0; e < CBD_TONES; e++)
+        if (alloc.table[e].state == CBD_TONE_TRACKED && alloc.table[e].ctx == ctx) alloc.table[e].state = CBD_TONE_DROPPED;
     } else {
       alloc.ctx_of_release[kept] = alloc.ctx_of_release[r];
       alloc.stamp_of_release[kept++] = alloc.stamp_of_release[r];
@@ -130,29 +141,39 @@ void cbd_alloc_marker(long long frame, const cbd_regs *snapshot) {
   /* ageing */
   for (int e = 0; e < CBD_TONES; e++) {
     tone_entry *entry = &alloc.table[e];
-    if (entry->state == CBD_TONE_FREE) continue;
-    if (entry->screen ? frame <= entry->end : frame - entry->last <= MAX_AGE) continue;
+    if (entry->state == CBD_TONE_FREE || frame - entry->last <= (entry->state == CBD_TONE_TRACKED ? MAX_AGE_TRACKED : MAX_AGE))
+      continue;
     if (entry->state == CBD_TONE_PENDING) cbd_count(CNT_EXPIRED, 1);
     entry->state = CBD_TONE_FREE;
   }
+
+  for (int k = 0; k < CBD_TONES; k++)
+    if (alloc.screens[k].used && frame > alloc.screens[k].end) alloc.screens[k].used = 0;
 
   alloc.settings = *snapshot;
 }
 
 /* The screen lasts to the end of the burst that the confirmation's segment describes, or of the
-   longest burst at the first sighting's rate when the tone has left every segment */
+   longest burst at the first sighting's rate when the tone has left every segment. It takes the
+   lowest free slot, and with none free there is no screen. */
 static void load_screen(tone_entry *entry, int segment) {
   long long payload = LONGEST_PAYLOAD, symbols;
+  int rate = entry->rate, k = 0;
 
+  entry->screened = 1;
+  while (k < CBD_TONES && alloc.screens[k].used) k++;
+  if (k == CBD_TONES) return;
   if (segment >= 0) {
     unsigned cfg = alloc.settings.active[segment][2];
     payload = (cfg >> 16) & 0xFFF;
-    entry->rate = (cfg >> 3) & 1;
+    rate = (cfg >> 3) & 1;
   }
   symbols = BURST_HEAD + payload + 16 * ((payload - 1) >> 8);
-  entry->screen = 1;
-  entry->end = entry->first + (entry->rate ? (symbols + 7) >> 3 : (symbols + 3) >> 2) + SCREEN_TAIL;
-  entry->merge_end = entry->first + (entry->rate ? 16 : 32) + SCREEN_TAIL;
+  alloc.screens[k].used = 1;
+  alloc.screens[k].tone = entry->tone;
+  alloc.screens[k].power = entry->power;
+  alloc.screens[k].rate = rate;
+  alloc.screens[k].end = entry->first + (rate ? (symbols + 7) >> 3 : (symbols + 3) >> 2) + SCREEN_TAIL;
 }
 
 static int confirm(tone_entry *entry, long long frame) {
@@ -185,20 +206,17 @@ static int confirm(tone_entry *entry, long long frame) {
   return CBD_ALLOC_ALLOCATED;
 }
 
-/* A confirmed entry takes merges only through its carrier */
-static int takes_merge(const tone_entry *entry, long long frame, int tone, long long radius) {
-  return entry->state != CBD_TONE_FREE && !(entry->screen && frame > entry->merge_end) &&
-         llabs((long long)tone - entry->tone) <= radius;
+static int takes_merge(const tone_entry *entry, int tone, long long radius) {
+  return entry->state != CBD_TONE_FREE && llabs((long long)tone - entry->tone) <= radius;
 }
 
 /* A confirmed burst's own preamble lines and data spectrum lie within 11/16 of its symbol rate and
    well below its S */
 static int screened(int tone, long long power) {
-  for (int e = 0; e < CBD_TONES; e++) {
-    const tone_entry *entry = &alloc.table[e];
-    int reach = entry->rate ? SCREEN_4800 : SCREEN_2400;
-    if (entry->state != CBD_TONE_FREE && entry->screen && llabs((long long)tone - entry->tone) <= reach &&
-        (power << SCREEN_SHIFT) < entry->power)
+  for (int k = 0; k < CBD_TONES; k++) {
+    const screen_slot *screen = &alloc.screens[k];
+    int reach = screen->rate ? SCREEN_4800 : SCREEN_2400;
+    if (screen->used && llabs((long long)tone - screen->tone) <= reach && (power << SCREEN_SHIFT) < screen->power)
       return 1;
   }
   return 0;
@@ -221,7 +239,7 @@ static int peak(long long frame, int tone, long long power) {
   if (screened(tone, power)) {
     for (int e = 0; e < CBD_TONES; e++) {
       tone_entry *entry = &alloc.table[e];
-      if (takes_merge(entry, frame, tone, radius)) {
+      if (takes_merge(entry, tone, radius)) {
         entry->last = frame;
         break;
       }
@@ -236,10 +254,10 @@ static int peak(long long frame, int tone, long long power) {
       if (free_entry < 0) free_entry = e;
       continue;
     }
-    if (!takes_merge(entry, frame, tone, radius)) continue;
+    if (!takes_merge(entry, tone, radius)) continue;
     cbd_count(CNT_MERGE, 1);
     /* an IGNORED first sighting is counted as a pending one, for its screen only */
-    int unscreened_ignored = entry->state == CBD_TONE_IGNORED && !entry->screen;
+    int unscreened_ignored = entry->state == CBD_TONE_IGNORED && !entry->screened;
     if (entry->state != CBD_TONE_PENDING && !unscreened_ignored) {
       entry->last = frame;
       return CBD_ALLOC_MERGED;
