@@ -217,7 +217,7 @@ grid, 2, 4 and 6 frames, ``capacity_grid_extra`` and 400 more  401, 400, 397 of 
 comb, 2, 4 and 6 frames, ``capacity_comb_extra`` and 400 more  401, 401, 400 of 401     0, 0, 0     0, 0, 1
 =============================================================  =======================  ==========  ==========
 
-The columns count runs in which a burst got two records and runs in which a burst got none. The failing runs of the further seeds have two causes. In ``capacity_grid_extra_209`` and ``_375`` and ``capacity_comb_extra_382``, all with the starts over six frames, a carrier seen in nine frames, one short of C, is then hidden by a neighbour's preamble line two bins away and gets neither a record nor a drop. In ``capacity_grid_extra_172`` (four frames), ``_318`` and ``_395`` (six frames) a burst gets a second record from a new tone near its own after its merge end, where the overlapping data spectra of several neighbours sum to more than the burst's own S. In the run traced (172) the burst's context had ended early with a LOST record. Both are in the README's known issues. Before the screen six further runs gave a burst two records.
+The columns count runs in which a burst got two records and runs in which a burst got none. The failing runs of the further seeds have two causes. In ``capacity_grid_extra_209`` and ``_375`` and ``capacity_comb_extra_382``, all with the starts over six frames, a carrier seen in nine frames, one short of C, is then hidden by a neighbour's preamble line two bins away and gets neither a record nor a drop. In ``capacity_grid_extra_172`` (four frames), ``_318`` and ``_395`` (six frames) a burst gets a second record from a new tone near its own after its entry has aged out, where the overlapping data spectra of several neighbours sum to more than the burst's own S, which the screen does not cover. In the run traced (172) the burst's context had ended early with a LOST record. Both are in the README's known issues. Before the screen six further runs gave a burst two records.
 
 ``make model-lone-bursts`` runs one burst at a time through the whole model, at a random frequency within 13 kHz of the band centre, with random start, timing and phase and 256 payload symbols, in four segments of its own mode and rate. It covers every mode at both rates at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case (``LONE_BURST_RUNS`` sets the number), and every burst must give exactly one detection and one record. Every run passes, and so do the 48,000 runs with ``LONE_BURST_RUNS=4000``. Without the screen 51 of the 6,000 runs at 4,800 baud gave a second detection (217 of the 48,000), worst OQPSK at 25 dB. Almost every extra context lay 1,850 Hz to 2,700 Hz from its carrier, where a preamble line falls on the edge of the data spectrum, and in one BPSK run two extra contexts about 1,380 Hz either side of the carrier, on the mirror-image halves of its data spectrum, both ended as OK records.
 

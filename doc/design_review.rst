@@ -763,7 +763,7 @@ The allocator's screen was added before its RTL so that a burst's own preamble l
    * - K2
      - A lone 4,800-baud burst of 256 data symbols whose context ends as NO_UW at the UW limit is released about 20 frames before the burst ends, and its data spectrum is then unscreened. The stand-in gave 14 extra detections in 12,000 such bursts.
      - high
-     - The screen lasts to an end frame E worked out at confirmation from the first sighting and the segment's rate and payload length, and the release does not end it. The entry is freed at E and not by its last sighting.
+     - The screen lasts to an end frame E worked out at confirmation from the first sighting and the segment's rate and payload length, and the release does not end it.
      - ``model-lone-bursts-no-uw`` (22 of 6,000 runs with a second detection without the screen, none with it), ``test-allocator`` (a screen outlives the release, and ends at E)
      - yes
    * - K3
@@ -853,8 +853,8 @@ The allocator's screen was added before its RTL so that a burst's own preamble l
    * - K17
      - Merging every peak into a confirmed entry until E hides later bursts on its tone. At 2,400 baud with a payload length of 2,048, a carrier that stops after 300 data symbols leaves about 0.8 s in which a new burst within 450 Hz is never detected, and a burst following another on the same tone at 4,800 baud loses 7 frames and at 6 dB with C = 14 is never confirmed.
      - high
-     - A confirmed entry takes merges only until M, six frames after its carrier, and from then on only screens.
-     - ``test-allocator`` (a tone on a confirmed entry's frequency after M starts an entry of its own)
+     - Screens are kept in a table of their own, and confirmed entries merge and age by their last sighting as before the screen, so a tone that has stopped frees its entry three frames later. The revision first tried a merge end six frames after the carrier, which K24 replaced.
+     - ``test-allocator`` (a later burst on the tone of an aged-out confirmed entry, a screen outliving its entry)
      - yes
    * - K18
      - The text put the loss of a carrier beside a confirmed neighbour at a quarter to a half of its S. With C = 14 at 4,800 baud, a carrier below about a third of the neighbour's S passes the screen in only 12 or 13 of its 20 frames in the reviewer's noiseless model, so it is never confirmed.
@@ -865,7 +865,7 @@ The allocator's screen was added before its RTL so that a burst's own preamble l
    * - K19
      - The text gave no widths for E, M and the counts behind them, or how ``f > E`` behaves at the wrap of the frame index, although an entry can now live 594 frames, and the bank table still gave the tone entry's old width.
      - medium
-     - The RTL holds frames left to E and M as counts stepped with the frame marker, as it steps the last sighting and the age. The bank table gives the new width.
+     - The RTL holds the frames left to E as a count stepped with the frame marker, as it steps the last sighting and the age. The bank table gives the new widths.
      - ``test-allocator`` (E across the wrap of the frame index)
      - yes
    * - K20
@@ -883,14 +883,20 @@ The allocator's screen was added before its RTL so that a burst's own preamble l
    * - K22
      - Dropped and ignored entries now stay until E, so with 32 bursts tracked and 16 dropped on air, a context freed by an early NO_UW record finds no free entry for a new tone, which counts only in ``CNT_TONE_FULL``.
      - low
-     - Stated among the limits.
-     - ``test-allocator`` (a table full of screened entries)
+     - Screens have a table of their own (K24), so the tone table fills as before the screen. With more than 48 screens due at once a later confirmation loads none, which the text states.
+     - ``test-allocator`` (48 screens in use)
      - yes
    * - K23
      - Text: "not detected until the end frame" read as a later detection, which often never comes, the outcome for a burst longer than its segment's payload length was only in ``architecture.rst``, "its S" was ambiguous, and sps was not given next to the formula for E.
      - low
      - Text rewritten in both notes.
      - none
+     - yes
+   * - K24
+     - Found while building the RTL of the revision. With screens held by the tone entries until E, the 48 steady tones of ``test-top-tone-full``, sighted C times while allocation was disabled, held the table past the frame of the test's burst, which then found the table full and gave no record. With the merge end of K17, a steady confirmed tone still seen after M started a new entry and could be allocated again before its floor thawed.
+     - high
+     - Screens live in a screen table of 48 of their own, loaded at the lowest free slot, and the tone entries age by their last sighting as before. A TRACKED entry ages out only after six frames without a sighting, so a carrier hidden for three to six frames right after its confirmation is not confirmed again (12 runs of ``model-busy-line`` at 2,400 baud gave a burst two records without it).
+     - ``test-top-tone-full``, ``test-allocator`` (a steady confirmed tone never allocated again, a TRACKED entry kept through six frames)
      - yes
 
 Risk
