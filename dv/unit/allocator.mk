@@ -9,8 +9,9 @@ ALLOCATOR_TESTS += screen_reach_4800 screen_reach_2400 screen_power screen_wide 
 	screen_entries screen_same_frame screen_release screen_two_contexts screen_mixed_rates \
 	screen_rate_commit screen_line_burst screen_counters screen_dropped screen_end_4800 \
 	screen_end_2400 screen_end_commit screen_ignored screen_out_of_band screen_gap \
-	screen_table_full screen_wrap screen_refresh screen_merge_end_4800 screen_merge_end_2400 \
-	screen_same_tone screen_ignored_sightings screen_enable_mid_carrier random
+	screen_table_full screen_wrap screen_refresh entry_ageing_4800 entry_ageing_2400 \
+	screen_same_tone screen_ignored_sightings screen_enable_mid_carrier steady_tone \
+	screen_outlives_entry ignored_tones_stop random
 
 allocator_comma := ,
 allocator_space := $(subst ,, )

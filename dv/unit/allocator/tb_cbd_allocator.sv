@@ -24,6 +24,9 @@ module tb_cbd_allocator;
   localparam int BurstHead = 192;  // carrier, preamble and UW symbols
   localparam int ScreenTail = 6;  // frames past the burst's last symbol
   localparam int LongestPayload = 2048;
+  localparam int NumScreens = 48;
+  localparam int AgeTracked = 6;  // frames without a sighting that a tracked entry outlives
+  localparam int AgeOther = 2;
 
   // SETTINGS AS SOFTWARE WROTE THEM
 
@@ -73,7 +76,8 @@ module tb_cbd_allocator;
 
   // MODEL
 
-  // The tone table as the spec states it, with whole frame numbers and stamps.
+  // The tone table and the screen table as the spec states them, with whole frame numbers and
+  // stamps
   class alloc_model;
     typedef enum int {
       Free,
@@ -83,32 +87,41 @@ module tb_cbd_allocator;
       Ignored
     } state_e;
 
-    state_e    state        [ NumEntries];
-    int        tone         [ NumEntries];
-    longint    power        [ NumEntries];
-    int        sightings    [ NumEntries];
-    bit        near_slow    [ NumEntries];
-    longint    first        [ NumEntries];
-    longint    last         [ NumEntries];
-    longint    estimate     [ NumEntries];
-    int        rate         [ NumEntries];
-    bit        screen       [ NumEntries];
-    longint    end_frame    [ NumEntries];  // E
-    longint    merge_end    [ NumEntries];  // M
-    bit        busy         [NumContexts];
+    state_e    state        [  NumEntries];
+    int        tone         [  NumEntries];
+    longint    power        [  NumEntries];
+    int        sightings    [  NumEntries];
+    bit        near_slow    [  NumEntries];
+    longint    first        [  NumEntries];
+    longint    last         [  NumEntries];
+    longint    estimate     [  NumEntries];
+    int        rate         [  NumEntries];
+    int        owner        [  NumEntries];  // context of a tracked entry
+    bit        loaded       [  NumEntries];  // has loaded a screen
+    bit        screen_used  [  NumScreens];
+    int        screen_tone  [  NumScreens];
+    longint    screen_power [  NumScreens];
+    int        screen_rate  [  NumScreens];
+    longint    screen_end   [  NumScreens];  // E
+    bit        busy         [ NumContexts];
     int        screened_peaks;  // not a counter of the block
-    int        release_ctx  [          $];
-    longint    release_stamp[          $];
+    int        screens_loaded;  // not a counter of the block
+    int        screens_missed;  // sighted C times with no free screen, not a counter of the block
+    int        release_ctx  [           $];
+    longint    release_stamp[           $];
     settings_s now;
     longint    frame;
     counts_s   counts;
-    token_s    tokens       [          $];
+    token_s    tokens       [           $];
     longint    frame_base;
 
     function void reset(longint base);
       foreach (state[e]) state[e] = Free;
+      foreach (screen_used[k]) screen_used[k] = 1'b0;
       foreach (busy[c]) busy[c] = 1'b0;
       screened_peaks = 0;
+      screens_loaded = 0;
+      screens_missed = 0;
       release_ctx.delete();
       release_stamp.delete();
       tokens.delete();
@@ -137,40 +150,59 @@ module tb_cbd_allocator;
       return -1;
     endfunction
 
-    // The screen lasts to the end of the burst its segment describes, or of the longest burst at
-    // the entry's own rate when the tone has left every segment
-    function void load_screen(int e, int band_now);
-      int payload;
-      payload = LongestPayload;
-      if (band_now >= 0) begin
-        payload = now.segment[band_now].payload;
-        rate[e] = now.segment[band_now].rate;
-      end
-      screen[e] = 1'b1;
-      end_frame[e] = first[e] + burst_frames(rate[e], payload) + ScreenTail;
-      merge_end[e] = first[e] + ((rate[e] == 0) ? 32 : 16) + ScreenTail;
+    function int screens_in_use();
+      int n = 0;
+      foreach (screen_used[k]) n += screen_used[k];
+      return n;
     endfunction
 
-    // Lowest-numbered entry within the radius, leaving out screened entries past their merge end
+    // Lowest free screen, to the end of the burst its segment describes, or of the longest burst
+    // at the entry's own rate when the tone has left every segment. With none free, no screen.
+    function void load_screen(int e, int band_now);
+      int payload;
+      int slot;
+      int screen_rate_value;
+      slot = -1;
+      for (int k = NumScreens - 1; k >= 0; k--) if (!screen_used[k]) slot = k;
+      if (slot < 0) begin
+        screens_missed++;
+        return;
+      end
+      payload = LongestPayload;
+      screen_rate_value = rate[e];
+      if (band_now >= 0) begin
+        payload = now.segment[band_now].payload;
+        screen_rate_value = now.segment[band_now].rate;
+      end
+      loaded[e] = 1'b1;
+      screens_loaded++;
+      screen_used[slot] = 1'b1;
+      screen_tone[slot] = tone[e];
+      screen_power[slot] = power[e];
+      screen_rate[slot] = screen_rate_value;
+      screen_end[slot] = first[e] + burst_frames(screen_rate_value, payload) + ScreenTail;
+    endfunction
+
+    // Lowest-numbered entry within the radius
     function int merge_pick(int tone_value);
       for (int e = 0; e < NumEntries; e++) begin
         int distance;
-        if (state[e] == Free || (screen[e] && frame > merge_end[e])) continue;
+        if (state[e] == Free) continue;
         distance = (tone_value > tone[e]) ? tone_value - tone[e] : tone[e] - tone_value;
         if (distance <= now.radius) return e;
       end
       return -1;
     endfunction
 
-    // Screens of every entry that holds one
     function bit screened(int tone_value, longint power_value);
-      for (int e = 0; e < NumEntries; e++) begin
+      for (int k = 0; k < NumScreens; k++) begin
         int reach;
         int distance;
-        if (state[e] == Free || !screen[e]) continue;
-        reach = (rate[e] == 0) ? ScreenReach2400 : ScreenReach4800;
-        distance = (tone_value > tone[e]) ? tone_value - tone[e] : tone[e] - tone_value;
-        if (distance <= reach && 4 * power_value < power[e]) return 1'b1;
+        if (!screen_used[k]) continue;
+        reach = (screen_rate[k] == 0) ? ScreenReach2400 : ScreenReach4800;
+        distance = (tone_value > screen_tone[k]) ? tone_value - screen_tone[k] :
+            screen_tone[k] - tone_value;
+        if (distance <= reach && 4 * power_value < screen_power[k]) return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -186,6 +218,9 @@ module tb_cbd_allocator;
       foreach (release_ctx[i]) begin
         if (release_stamp[i] < 128 * f + 256) begin
           busy[release_ctx[i]] = 1'b0;
+          for (int e = 0; e < NumEntries; e++) begin
+            if (state[e] == Tracked && owner[e] == release_ctx[i]) state[e] = Dropped;
+          end
         end else begin
           keep_ctx.push_back(release_ctx[i]);
           keep_stamp.push_back(release_stamp[i]);
@@ -195,11 +230,12 @@ module tb_cbd_allocator;
       release_stamp = keep_stamp;
       for (int e = 0; e < NumEntries; e++) begin
         if (state[e] == Free) continue;
-        if (screen[e] ? f > end_frame[e] : f - last[e] > 2) begin
+        if (f - last[e] > ((state[e] == Tracked) ? AgeTracked : AgeOther)) begin
           if (state[e] == Pending) counts.expired++;
           state[e] = Free;
         end
       end
+      for (int k = 0; k < NumScreens; k++) if (screen_used[k] && f > screen_end[k]) screen_used[k] = 1'b0;
       now   = settings;
       frame = f;
     endfunction
@@ -224,8 +260,8 @@ module tb_cbd_allocator;
         int needed;
         bit counting;
         counts.merges++;
-        // An IGNORED entry with no screen yet counts its sightings as a PENDING one does
-        counting = state[hit] == Pending || (state[hit] == Ignored && !screen[hit]);
+        // An IGNORED entry that has loaded no screen counts its sightings as a PENDING one does
+        counting = state[hit] == Pending || (state[hit] == Ignored && !loaded[hit]);
         // One sighting a frame, however many peaks merge
         if (counting && last[hit] != frame && sightings[hit] < SightingMax) begin
           sightings[hit]++;
@@ -238,7 +274,7 @@ module tb_cbd_allocator;
         if (!counting) return;
         needed = (rate[hit] == 0) ? ConfirmSightings2400 :
             near_slow[hit] ? ConfirmSightingsNear2400 : ConfirmSightings4800;
-        if (sightings[hit] >= needed && frame - first[hit] < ConfirmWindow) begin
+        if (sightings[hit] == needed && frame - first[hit] < ConfirmWindow) begin
           int band_now;
           band_now = lookup(tone[hit]);
           load_screen(hit, band_now);
@@ -258,6 +294,7 @@ module tb_cbd_allocator;
               token_s token;
               longint start;
               state[hit] = Tracked;
+              owner[hit] = ctx;
               busy[ctx] = 1'b1;
               start = estimate[hit];
               if (128 * frame - 7424 > start) start = 128 * frame - 7424;
@@ -283,7 +320,8 @@ module tb_cbd_allocator;
           tone[e] = tone_value;
           power[e] = power_value;
           sightings[e] = 1;
-          screen[e] = 1'b0;
+          loaded[e] = 1'b0;
+          owner[e] = -1;
           near_slow[e] = 1'b0;
           for (int s = 0; s < NumSegments; s++) begin
             if (now.segment[s].enable && now.segment[s].rate == 0 &&
@@ -726,9 +764,9 @@ module tb_cbd_allocator;
       fail($sformatf("%0d expected tokens never sent", model.tokens.size()));
     end
     $display(
-        "%s: %0d tokens, %0d detections, %0d drops, %0d expired, busy %0d, at most %0d cycles a frame, %0d peaks screened by the model",
+        "%s: %0d tokens, %0d detections, %0d drops, %0d expired, busy %0d, at most %0d cycles a frame, %0d peaks screened and %0d screens loaded by the model",
         test_name, taken.size(), seen.detections, seen.drops, seen.expired, $countones(busy),
-        frame_busy_max, model.screened_peaks);
+        frame_busy_max, model.screened_peaks, model.screens_loaded);
   endtask
 
   function automatic void expect_equal(string what, longint value, longint expected);
@@ -887,8 +925,7 @@ module tb_cbd_allocator;
     reach = LineReach + written.radius;
     add_carrier(-reach, 10, 10 + ConfirmSightingsNear2400 - 2);
     add_carrier(-reach - 1, 40, 40 + ConfirmSightings4800 - 1);
-    // The entry confirmed at frame 49 takes merges to M = 62 and holds its table entry to E = 135,
-    // and the tone in reach comes after both
+    // The entry confirmed at frame 49 screens to E = 135, and the tone in reach comes after it
     add_carrier(-reach, 140, 140 + ConfirmSightingsNear2400 - 1);
     // A disabled 2,400-baud segment does not count
     add_carrier(-20000, 90, 90 + ConfirmSightings4800 - 1);
@@ -1159,7 +1196,7 @@ module tb_cbd_allocator;
     add_carrier(4000, 10, 25);  // context 0, then its lines at 4,800 baud
     add_carrier(4000 - 2048, 26, 25 + ConfirmSightings4800 - 1);
     add_carrier(4000 + 2048, 26, 25 + ConfirmSightings4800 - 1);
-    // A new burst on the upper line, which ends at the merge end of the line's entry (frame 48)
+    // A new burst on the upper line
     add_carrier(4000 + 2048, 25 + ConfirmSightings4800, 48);
     finish_test(60);
     expect_equal("detections", seen.detections, 2);
@@ -1253,8 +1290,7 @@ module tb_cbd_allocator;
     add_carrier(tone_of_bin(60), 10, 30, 2);
     // Seen every third frame: expires each time
     add_carrier(tone_of_bin(70), 10, 30, 3);
-    // Tracked entries are freed after their end frames (171 and 201) without counting, and the
-    // tone is then new
+    // A tracked entry is freed without counting, and the tone is then new
     add_carrier(tone_of_bin(80), 40, 52);
     add_peak(202, tone_of_bin(80));
     // Skipped frames age entries by the frame numbers of the markers
@@ -1421,8 +1457,8 @@ module tb_cbd_allocator;
   task automatic test_screen_entries();
     counts_s expected;
     start_test("screen_entries");
-    // The confirmed entry takes none of the weak peaks, and past its merge end (frame 32) the
-    // strong peak at frame 41 starts an entry that expires
+    // The confirmed entry takes none of the weak peaks, but they keep it from ageing, so the
+    // strong peak at frame 41 merges
     add_carrier(0, 10, 30);
     add_carrier(100, 31, 40, 1, WeakPower);
     add_peak(41, 0);
@@ -1435,8 +1471,8 @@ module tb_cbd_allocator;
     expected = no_events();
     expected.peaks = 21 + 10 + 1 + 9 + 3 + 16;
     expected.detections = 1;
-    expected.merges = 20 + 8;
-    expected.expired = 2;
+    expected.merges = 20 + 1 + 8;
+    expected.expired = 1;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 10 + 3 + 16);
     expect_equal("tokens", taken.size(), 1);
@@ -1464,7 +1500,7 @@ module tb_cbd_allocator;
   endtask
 
   // Releases stamped at the tick of frame 30 and one sample later free contexts 0 and 1 for
-  // frames 30 and 31, and their entries screen on to E = 42 (payload 16). The weak tones are new
+  // frames 30 and 31, and their screens hold on to E = 42 (payload 16). The weak tones are new
   // from frame 43 and are confirmed on the released contexts.
   task automatic test_screen_release();
     counts_s expected;
@@ -1480,7 +1516,7 @@ module tb_cbd_allocator;
     manual_count.push_back(stamp);
     manual_ctx.push_back(1);
     manual_count.push_back(stamp + 1);
-    // Within the ended screen of the entry at 8000 but outside the new one at 10000
+    // Within the ended screen of the tone at 8000 but outside the new one at 10000
     add_peak(55, 6000, 100);  // expires
     add_peak(56, 12500, 2);  // within the new one
     wait_frame(30);
@@ -1605,10 +1641,11 @@ module tb_cbd_allocator;
     counts_s expected;
     start_test("screen_counters");
     add_carrier(28000, 10, 19);
-    // The confirmed entry and 47 new ones fill the table from frame 25 to 27
-    for (int i = 0; i < NumEntries - 1; i++) add_carrier(tone_of_bin(-96 + 4 * i), 25, 27);
-    add_peak(26, 26000, WeakPower);
-    add_peak(27, 26000);  // tone full
+    // The confirmed entry and 47 new ones fill the table in frames 24 and 25, before the tracked
+    // entry ages out at frame 26
+    for (int i = 0; i < NumEntries - 1; i++) add_carrier(tone_of_bin(-96 + 4 * i), 23, 25);
+    add_peak(24, 26000, WeakPower);
+    add_peak(25, 26000);  // tone full
     add_peak(36, 26000, WeakPower);
     add_peak(38, 26000);  // ignored
     add_peak(40, 30500, WeakPower);  // out of band
@@ -1627,8 +1664,9 @@ module tb_cbd_allocator;
     expect_equal("model screened", model.screened_peaks, 2);
   endtask
 
-  // A detection that finds no free context screens to its end frame like any other. With payload
-  // 16, E = first + 32: 42 for the tracked entries and 52 for the dropped one.
+  // A detection that finds no free context loads a screen to its end frame like any other. With
+  // payload 16, E = first + 32: 42 for the tracked entries and 52 for the dropped one. The dropped
+  // entry still ages out three frames after its last sighting.
   task automatic test_screen_dropped();
     counts_s expected;
     start_test("screen_dropped");
@@ -1636,21 +1674,23 @@ module tb_cbd_allocator;
     for (int i = 0; i < NumContexts; i++) add_carrier(tone_of_bin(-48 + 3 * i), 10, 19, 1, 100);
     add_carrier(20000, 20, 29, 1, 10000);  // dropped
     add_carrier(22000, 30, 39, 1, 100);
+    add_peak(31, 20000, 10000);
+    add_peak(34, 20000, 10000);  // expires
     add_peak(52, 22000, 100);
     add_peak(53, 22000, 100);  // expires
     finish_test(60);
     expected = no_events();
-    expected.peaks = 10 * NumContexts + 10 + 10 + 2;
+    expected.peaks = 10 * NumContexts + 10 + 10 + 4;
     expected.detections = NumContexts + 1;
-    expected.merges = 9 * NumContexts + 9;
+    expected.merges = 9 * NumContexts + 9 + 1;
     expected.drops = 1;
-    expected.expired = 1;
+    expected.expired = 2;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 10 + 1);
     expect_equal("tokens", taken.size(), NumContexts);
   endtask
 
-  // The screen outlives the release and ends exactly at E, at 4,800 baud. Payload 256 has no
+  // The screen outlives the release and its entry and ends exactly at E, at 4,800 baud. Payload 256 has no
   // pilot block, E = first + 16 * 448 / 128 + 6 = first + 62. Payload 513 has two,
   // E = first + ceil(16 * 737 / 128) + 6 = first + 99.
   task automatic test_screen_end_4800();
@@ -1716,18 +1756,15 @@ module tb_cbd_allocator;
     expect_token(1, -10000, 10 + ConfirmSightings2400 - 1, 1);
   endtask
 
-  // E, M and the reach come from the segment at the confirmation. First seen at 4,800 baud with
-  // payload 1000 (E would be first + 161 and M first + 22), the entry is confirmed at 2,400 baud
-  // with payload 16: E = first + 32 * 208 / 128 + 6 = first + 58 and M = first + 38.
+  // E and the reach come from the segment at the confirmation. First seen at 4,800 baud with
+  // payload 1000 (E would be first + 161), the entry is confirmed at 2,400 baud with payload 16:
+  // E = first + 32 * 208 / 128 + 6 = first + 58.
   task automatic test_screen_end_commit();
     counts_s expected;
     start_test("screen_end_commit");
-    add_carrier(4000, 10, 19);  // E = 68, M = 48
+    add_carrier(4000, 10, 19);  // E = 68
     add_peak(30, 4000 + ScreenReach2400, WeakPower);
     add_peak(32, 4000 + ScreenReach2400 + 1, WeakPower);  // expires
-    add_peak(40, 4300);  // a merge end from the first sighting's rate would be 32
-    add_peak(48, 4300);
-    add_peak(49, 4300);  // expires
     add_peak(68, 4000 - ScreenReach2400, WeakPower);
     add_peak(69, 4000 - ScreenReach2400, WeakPower);  // expires
     wait_frame(14);
@@ -1735,10 +1772,10 @@ module tb_cbd_allocator;
     written.segment[0].payload = 16;
     finish_test(80);
     expected = no_events();
-    expected.peaks = 10 + 7;
+    expected.peaks = 10 + 4;
     expected.detections = 1;
-    expected.merges = 9 + 2;
-    expected.expired = 3;
+    expected.merges = 9;
+    expected.expired = 2;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 2);
     expect_token(0, 4000, 10 + ConfirmSightings4800 - 1, 0);
@@ -1748,21 +1785,19 @@ module tb_cbd_allocator;
     end
   endtask
 
-  // An entry confirmed while allocation is disabled screens to E = 42 and takes merges to M = 32
-  // (payload 16), so its carrier is not allocated after allocation is enabled again, and from
-  // frame 33 its frequency is a new tone. A tone first seen while disabled has no screen before its
-  // tenth sighting and has one from it.
+  // A tone confirmed while allocation is disabled screens to E = 42 (payload 16) and stays
+  // ignored while its carrier is seen, also after allocation is enabled again at frame 30. After
+  // E the frequency is a new tone. A tone first seen while disabled has no screen before its tenth
+  // sighting and has one from it.
   task automatic test_screen_ignored();
     counts_s expected;
     start_test("screen_ignored");
     written.segment[0].payload = 16;
-    add_carrier(10000, 10, 19);  // confirmed while disabled
+    add_carrier(10000, 10, 40);  // confirmed while disabled
     add_carrier(-10000, 20, 29);  // first seen while disabled, E = 52
     add_peak(25, 12000, WeakPower);
     add_peak(27, -12000, WeakPower);  // ignored
     add_peak(30, -12000, WeakPower);
-    add_carrier(10000, 30, 32);
-    add_carrier(10000, 33, 40);  // expires
     add_peak(42, 12000, WeakPower);
     add_peak(43, 12000, WeakPower);  // expires
     wait_frame(14);
@@ -1771,10 +1806,10 @@ module tb_cbd_allocator;
     written.alloc_enable = 1'b1;  // from frame 30
     finish_test(50);
     expected = no_events();
-    expected.peaks = 10 + 10 + 3 + 3 + 8 + 2;
-    expected.merges = 9 + 9 + 3 + 7;
+    expected.peaks = 31 + 10 + 3 + 2;
+    expected.merges = 30 + 9;
     expected.ignored = 3;
-    expected.expired = 2;
+    expected.expired = 1;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 3);
     expect_equal("tokens", taken.size(), 0);
@@ -1782,32 +1817,32 @@ module tb_cbd_allocator;
 
   // Tones that have left every segment by their confirmation are ignored, and screen with the
   // rate of their first sighting and a payload of 2,048 symbols (L = 2,352). At 4,800 baud
-  // E = first + 294 + 6 and M = first + 22, at 2,400 baud E = first + 588 + 6 and M = first + 38.
-  // E counts frames by their index across the skipped frames before it.
+  // E = first + 294 + 6, at 2,400 baud E = first + 588 + 6. E counts frames by their index across
+  // the skipped frames before it. The ignored entries age out three frames after their last
+  // sighting.
   task automatic test_screen_out_of_band();
     counts_s expected;
     start_test("screen_out_of_band");
     written.segment[0] = '{enable: 1'b1, low: -12000, high: 12000, mode: 0, rate: 1, payload: 16};
     written.segment[1] = '{enable: 1'b1, low: 14000, high: 16000, mode: 2, rate: 1, payload: 16};
     written.segment[2] = '{enable: 1'b1, low: -16000, high: -12001, mode: 1, rate: 0, payload: 16};
-    // 4,800 baud: E = 310, M = 32
+    // 4,800 baud: E = 310
     add_carrier(14600, 10, 14);
     add_carrier(14400, 15, 19);  // merges, and the entry's tone stays 14600
     add_peak(21, 14000, WeakPower);
-    add_peak(22, 14450);
+    add_peak(21, 14450);
     add_peak(24, 14600 - ScreenReach4800, WeakPower);
+    add_peak(24, 14450);  // expires
     add_peak(26, 14600 - ScreenReach4800 - 1, WeakPower);  // expires
-    add_peak(32, 14450);
-    add_peak(33, 14450);  // expires
     add_peak(310, 14000, WeakPower);
     add_peak(311, 14000, WeakPower);  // expires
-    // 2,400 baud: E = 604, M = 48
+    // 2,400 baud: E = 604
     add_carrier(-14600, 10, 14);
     add_carrier(-14400, 15, 25);
+    add_peak(27, -14450);
     add_peak(30, -14600 + ScreenReach2400, WeakPower);
+    add_peak(30, -14450);  // expires
     add_peak(34, -14600 + ScreenReach2400 + 1, WeakPower);  // expires
-    add_peak(48, -14450);
-    add_peak(49, -14450);  // expires
     add_peak(604, -14000, WeakPower);
     add_peak(605, -14000, WeakPower);  // expires
     for (int f = 305; f <= 309; f++) frame_skipped[f] = 1'b1;
@@ -1817,67 +1852,83 @@ module tb_cbd_allocator;
     written.segment[2].low = -14500;
     finish_test(615);
     expected = no_events();
-    expected.peaks = 10 + 8 + 16 + 6;
-    expected.merges = 9 + 2 + 15 + 1;
+    expected.peaks = 10 + 7 + 16 + 6;
+    expected.merges = 9 + 1 + 15 + 1;
     expected.ignored = 2;
     expected.expired = 6;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 3 + 2);
   endtask
 
-  // A confirmed entry holds its tone to M = 32 (payload 16) through gaps of more than two frames
-  // in its sightings, so its frequency merges. After E = 42 the entry is free.
+  // A tracked entry outlives six frames without a sighting and is freed at the seventh. The
+  // screen (E = 42, payload 16) does not screen the tone's own carrier, so after the second gap
+  // it is a new tone, confirmed on context 1.
   task automatic test_screen_gap();
     counts_s expected;
     start_test("screen_gap");
     written.segment[0].payload = 16;
     add_carrier(5000, 10, 19);
-    add_peak(25, 5000);
-    add_peak(32, 5100);
-    add_carrier(5000, 43, 52);
-    finish_test(60);
+    add_peak(25, 5100);
+    add_carrier(5000, 32, 41);
+    finish_test(50);
     expected = no_events();
-    expected.peaks = 10 + 2 + 10;
+    expected.peaks = 10 + 1 + 10;
     expected.detections = 2;
-    expected.merges = 9 + 2 + 9;
+    expected.merges = 9 + 1 + 9;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 0);
     expect_token(0, 5000, 10 + ConfirmSightings4800 - 1, 0);
-    expect_token(1, 5000, 43 + ConfirmSightings4800 - 1, 1);
+    expect_token(1, 5000, 32 + ConfirmSightings4800 - 1, 1);
   endtask
 
-  // Tracked and dropped entries fill the table to their end frame, E = 42 (payload 16), and a new
-  // tone finds it full until then
+  // Every screen in use. 48 tones confirmed in frame 19 (32 tracked, 16 dropped) load screens 0 to
+  // 47 in bin order. Screen 27 holds a tone in a segment with payload 16 (E = 42), the others a
+  // payload of 256 (E = 72). The tone confirmed in frame 42 finds no free screen, and in frame 43
+  // the first of two confirmations loads screen 27 and the second none. The lines of the two tones
+  // without a screen are then confirmed, and the screens at both ends of the table still hold.
   task automatic test_screen_table_full();
     counts_s expected;
+    int slot_tone;
     start_test("screen_table_full");
-    written.segment[0].payload = 16;
-    for (int i = 0; i < NumEntries; i++) add_carrier(tone_of_bin(-72 + 3 * i), 10, 19);
-    add_peak(25, 25000);  // tone full
-    add_peak(42, 25000);  // tone full
-    add_peak(43, 25000);  // expires
-    finish_test(50);
+    written.segment[0] = '{enable: 1'b1, low: -30000, high: -11801, mode: 0, rate: 1, payload: 256};
+    written.segment[1] = '{enable: 1'b1, low: -11800, high: -11700, mode: 0, rate: 1, payload: 16};
+    written.segment[2] = '{enable: 1'b1, low: -11699, high: 32000, mode: 0, rate: 1, payload: 256};
+    for (int i = 0; i < NumScreens; i++) add_carrier(-25600 + 512 * i, 10, 19);
+    slot_tone = -25600 + 512 * 27;
+    add_carrier(16000, 33, 42);  // no screen
+    add_carrier(20000, 34, 43);  // screen 27
+    add_carrier(28000, 34, 43);  // no screen
+    add_carrier(16000 - 2048, 43, 52, 1, WeakPower);
+    add_carrier(28000 - 2048, 44, 53, 1, WeakPower);
+    add_peak(45, 20000 + ScreenReach4800, WeakPower);
+    add_peak(45, -25600 - ScreenReach4800, WeakPower);  // screen 0 only
+    add_peak(45, -25600 + 512 * 47 + ScreenReach4800, WeakPower);  // screen 47 only
+    wait_frame(46);
+    expect_equal("model screens in use", model.screens_in_use(), NumScreens);
+    expect_equal("model tone of screen 27", model.screen_tone[27], 20000);
+    expect_equal("model end of screen 27", model.screen_end[27], 34 + 56 + ScreenTail);
+    expect_equal("model confirmations with no free screen", model.screens_missed, 2);
+    finish_test(60);
     expected = no_events();
-    expected.peaks = 10 * NumEntries + 3;
-    expected.detections = NumEntries;
-    expected.merges = 9 * NumEntries;
-    expected.drops = NumEntries - NumContexts;
-    expected.expired = 1;
-    expected.tone_full = 2;
+    expected.peaks = 10 * NumScreens + 3 * 10 + 2 * 10 + 3;
+    expected.detections = NumScreens + 3 + 2;
+    expected.merges = 9 * NumScreens + 3 * 9 + 2 * 9;
+    expected.drops = NumScreens - NumContexts + 3 + 2;
     expect_events(expected);
-    expect_equal("model screened", model.screened_peaks, 0);
+    expect_equal("model screened", model.screened_peaks, 3);
     expect_equal("tokens", taken.size(), NumContexts);
   endtask
 
-  // E and M across the wrap of the 32-bit frame index, which reaches 2^32 at relative frame 40.
-  // The entry is confirmed at frame 29, merges to M = 42 and screens to E = 52 (payload 16).
+  // Ageing and E across the wrap of the 32-bit frame index, which reaches 2^32 at relative frame
+  // 40. The entry is confirmed at frame 29, seen last at frame 35 and freed at frame 42, and its
+  // screen holds to E = 52 (payload 16).
   task automatic test_screen_wrap();
     counts_s expected;
     start_test("screen_wrap", (longint'(1) << 39) - 128 * 40);
     written.segment[0].payload = 16;
     add_carrier(3000, 20, 29);
-    add_peak(42, 3000);
-    add_peak(43, 3000);  // expires
+    add_peak(35, 3000);
+    add_peak(42, 3000);  // expires
     add_peak(50, 5000, WeakPower);
     add_peak(52, 1000, WeakPower);
     add_peak(53, 1000, WeakPower);  // expires
@@ -1927,9 +1978,8 @@ module tb_cbd_allocator;
         add_peak(f, tone + $urandom_range(200) - 100, longint'($urandom) << $urandom_range(2));
       end
     end
-    // A storm of more bursts than contexts, at the largest S, which no screen holds back. Entries
-    // confirmed earlier hold their tones to their end frames and take some of the storm's tones,
-    // so it has 48 of them.
+    // A storm of more bursts than contexts, at the largest S, which no screen holds back. Earlier
+    // carriers still seen take some of the storm's tones, so it has 48 of them.
     for (int n = 0; n < 48; n++) begin
       int first;
       first = frames / 2 + $urandom_range(4);
@@ -1994,57 +2044,61 @@ module tb_cbd_allocator;
     expect_token(2, -2000, 60, 2);
   endtask
 
-  // M exactly, from the first sighting at frame 10: M = 32 at 4,800 baud and 48 at 2,400 baud,
-  // with two skipped frames before it. At 8000 a peak within the radius merges at M and starts an
-  // entry at M + 1. At -8000 weak peaks between the confirmed entry and a pending one 700 away set
-  // the last sighting of the confirmed entry at M and of the pending one from M + 1. So the
-  // pending entry at -8700 ages out at M + 1 and the one at -7300 bridges its gap and is confirmed.
-  task automatic test_screen_merge_end(int rate_value);
+  // Ageing of confirmed entries, from the confirmation frame L. The tracked entry at 8000 merges a
+  // peak six frames after its last sighting and is freed at the seventh. Context 1 is released for
+  // frame L + 1, so its entry at -8000 is dropped there, merges a peak at L + 2 and is freed three
+  // frames later. A third burst, confirmed at K on context 1, has a pending neighbour 700 away.
+  // Weak peaks between them keep the tracked entry, the lower-numbered one, and the pending one
+  // ages out.
+  task automatic test_entry_ageing(int rate_value);
     counts_s expected;
     int confirm_after;
-    int merge_end;
-    start_test(rate_value == 0 ? "screen_merge_end_2400" : "screen_merge_end_4800");
+    int confirm;
+    int third;
+    start_test(rate_value == 0 ? "entry_ageing_2400" : "entry_ageing_4800");
     written.segment[0].rate = rate_value;
     confirm_after = (rate_value == 0) ? ConfirmSightings2400 : ConfirmSightings4800;
-    merge_end = 10 + ((rate_value == 0) ? 32 : 16) + ScreenTail;
-    add_carrier(8000, 10, 10 + confirm_after - 1);  // context 0
-    add_carrier(-8000, 10, 10 + confirm_after - 1);  // context 1
-    frame_skipped[merge_end - 9] = 1'b1;
-    frame_skipped[merge_end - 8] = 1'b1;
+    confirm = 10 + confirm_after - 1;
+    add_carrier(8000, 10, confirm);  // context 0
+    add_carrier(-8000, 10, confirm);  // context 1
+    manual_ctx.push_back(1);
+    manual_count.push_back(128 * (frame_base + confirm + 1) + 200);
 
-    add_peak(merge_end, 8300);
-    add_peak(merge_end + 1, 8300);  // expires
+    add_peak(confirm + 6, 8300);
+    add_peak(confirm + 13, 8300);  // expires
 
-    add_carrier(-8700, merge_end - 6, merge_end - 2);  // expires
-    add_peak(merge_end, -8350, WeakPower);
-    add_peak(merge_end + 2, -8700);  // expires
+    add_peak(confirm + 2, -8300);
+    add_peak(confirm + 5, -8300);  // expires
 
-    add_carrier(-7300, merge_end - 6, merge_end - 1);  // context 2
-    add_peak(merge_end + 1, -7650, WeakPower);
-    add_carrier(-7300, merge_end + 3, merge_end + confirm_after - 4);
-    finish_test(merge_end + confirm_after + 4);
+    add_carrier(-2000, confirm + 20, confirm + 19 + confirm_after);  // context 1
+    third = confirm + 19 + confirm_after;
+    add_carrier(-2700, third + 1, third + 3);  // expires
+    add_carrier(-2350, third + 4, third + 6, 1, WeakPower);
+    add_peak(third + 7, -2700);  // expires
+    finish_test(third + 15);
 
     expected = no_events();
-    expected.peaks = 3 * confirm_after + 10;
+    expected.peaks = 3 * confirm_after + 2 + 2 + 7;
     expected.detections = 3;
-    expected.merges = 3 * confirm_after + 2;
-    expected.expired = 3;
+    expected.merges = 3 * (confirm_after - 1) + 1 + 1 + 2;
+    expected.expired = 4;
     expect_events(expected);
-    expect_equal("model screened", model.screened_peaks, 2);
-    expect_token(0, 8000, 10 + confirm_after - 1, 0);
-    expect_token(1, -8000, 10 + confirm_after - 1, 1);
-    expect_token(2, -7300, merge_end + confirm_after - 4, 2);
+    expect_equal("model screened", model.screened_peaks, 3);
+    expect_token(0, 8000, confirm, 0);
+    expect_token(1, -8000, confirm, 1);
+    expect_token(2, -2000, third, 1);
   endtask
 
-  // A burst on the tone of a confirmed one after its merge end (32) is confirmed on its own when
-  // its S is a quarter of the first burst's, and is screened when it is just below a quarter
+  // A burst on the tone of a confirmed one after that one's entry has aged out is confirmed on its
+  // own when its S is a quarter of the first burst's, and is screened when it is just below a
+  // quarter
   task automatic test_screen_same_tone();
     counts_s expected;
     start_test("screen_same_tone");
     add_carrier(5000, 10, 28);  // carrier and the tail of the sum
     add_carrier(-5000, 10, 28);
-    add_carrier(5000, 33, 48, 1, 250);
-    add_carrier(-5000, 33, 48, 1, 249);
+    add_carrier(5000, 35, 50, 1, 250);
+    add_carrier(-5000, 35, 50, 1, 249);
     finish_test(55);
     expected = no_events();
     expected.peaks = 19 + 19 + 16 + 16;
@@ -2054,7 +2108,7 @@ module tb_cbd_allocator;
     expect_equal("model screened", model.screened_peaks, 16);
     expect_token(0, 5000, 19, 0);
     expect_token(1, -5000, 19, 1);
-    expect_token(2, 5000, 33 + ConfirmSightings4800 - 1, 2);
+    expect_token(2, 5000, 35 + ConfirmSightings4800 - 1, 2);
   endtask
 
   // Tones first seen while allocation is disabled count their sightings and take a screen at the
@@ -2107,7 +2161,7 @@ module tb_cbd_allocator;
     expect_equal("tokens", taken.size(), 0);
   endtask
 
-  // Allocation enabled while a tone first seen disabled is on air. The tone takes its screen at
+  // Allocation enabled while a tone first seen disabled is on air. The tone loads a screen at
   // its tenth sighting, so its carrier is never allocated and the lines and data spectrum that
   // follow it are screened, although ten sightings of a line would be confirmed.
   task automatic test_screen_enable_mid_carrier();
@@ -2128,6 +2182,82 @@ module tb_cbd_allocator;
     expect_events(expected);
     expect_equal("model screened", model.screened_peaks, 20 + 15);
     expect_equal("tokens", taken.size(), 0);
+  endtask
+
+  // A tone seen with gaps of up to six frames stays tracked past its screen's end (E = 42,
+  // payload 16) and is never allocated again. A weak peak beside it is screened before E and not
+  // after.
+  task automatic test_steady_tone();
+    counts_s expected;
+    start_test("steady_tone");
+    written.segment[0].payload = 16;
+    add_carrier(5000, 10, 49);
+    add_carrier(5000, 55, 90);
+    add_peak(30, 7000, WeakPower);
+    add_peak(60, 7000, WeakPower);  // expires
+    finish_test(100);
+    expected = no_events();
+    expected.peaks = 40 + 36 + 2;
+    expected.detections = 1;
+    expected.merges = 39 + 36;
+    expected.expired = 1;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 1);
+    expect_equal("tokens", taken.size(), 1);
+    expect_token(0, 5000, 10 + ConfirmSightings4800 - 1, 0);
+  endtask
+
+  // The screen outlives its entry. The tracked entry ages out at frame 26, so the tone's frequency
+  // at full S is a new tone from then on, while weak peaks are screened to E = 72 (payload 256).
+  task automatic test_screen_outlives_entry();
+    counts_s expected;
+    start_test("screen_outlives_entry");
+    written.segment[0].payload = 256;
+    add_carrier(4000, 10, 19);
+    add_peak(26, 4000);  // expires
+    add_peak(40, 5000, WeakPower);
+    add_peak(72, 4000, WeakPower);
+    add_peak(73, 4000, WeakPower);  // expires
+    finish_test(80);
+    expected = no_events();
+    expected.peaks = 10 + 4;
+    expected.detections = 1;
+    expected.merges = 9;
+    expected.expired = 2;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 2);
+    expect_token(0, 4000, 10 + ConfirmSightings4800 - 1, 0);
+  endtask
+
+  // 52 steady tones with allocation disabled: 48 take ignored entries, which load every screen at
+  // their tenth sighting (E = 48, payload 64), and 4 count tone full in every frame. The tones stop
+  // after frame 24 and their entries age out at frame 27. With allocation enabled, bursts on the
+  // frequency of a former entry and of a tone that found the table full each get an entry and a
+  // context, with no screen free for them.
+  task automatic test_ignored_tones_stop();
+    counts_s expected;
+    start_test("ignored_tones_stop");
+    written.alloc_enable = 1'b0;
+    written.segment[0].payload = 64;
+    for (int i = 0; i < 52; i++) add_carrier(tone_of_bin(-104 + 4 * i), 10, 24);
+    add_carrier(tone_of_bin(100), 30, 39);
+    add_carrier(tone_of_bin(-8), 30, 39);
+    wait_frame(25);
+    expect_equal("model screens in use", model.screens_in_use(), NumScreens);
+    wait_frame(27);
+    written.alloc_enable = 1'b1;  // from frame 28
+    finish_test(50);
+    expected = no_events();
+    expected.peaks = 52 * 15 + 2 * 10;
+    expected.detections = 2;
+    expected.merges = NumEntries * 14 + 2 * 9;
+    expected.ignored = NumEntries;
+    expected.tone_full = 4 * 15;
+    expect_events(expected);
+    expect_equal("model screened", model.screened_peaks, 0);
+    expect_equal("model confirmations with no free screen", model.screens_missed, 2);
+    expect_token(0, tone_of_bin(100), 39, 0);
+    expect_token(1, tone_of_bin(-8), 39, 1);
   endtask
 
   // TEST LIST
@@ -2174,11 +2304,14 @@ module tb_cbd_allocator;
       "screen_table_full",
       "screen_wrap",
       "screen_refresh",
-      "screen_merge_end_4800",
-      "screen_merge_end_2400",
+      "entry_ageing_4800",
+      "entry_ageing_2400",
       "screen_same_tone",
       "screen_ignored_sightings",
       "screen_enable_mid_carrier",
+      "steady_tone",
+      "screen_outlives_entry",
+      "ignored_tones_stop",
       "random"
   };
 
@@ -2225,11 +2358,14 @@ module tb_cbd_allocator;
       "screen_table_full":   test_screen_table_full();
       "screen_refresh":      test_screen_refresh();
       "screen_wrap":         test_screen_wrap();
-      "screen_merge_end_4800": test_screen_merge_end(1);
-      "screen_merge_end_2400": test_screen_merge_end(0);
+      "entry_ageing_4800":   test_entry_ageing(1);
+      "entry_ageing_2400":   test_entry_ageing(0);
       "screen_same_tone":    test_screen_same_tone();
       "screen_ignored_sightings": test_screen_ignored_sightings();
       "screen_enable_mid_carrier": test_screen_enable_mid_carrier();
+      "steady_tone":         test_steady_tone();
+      "screen_outlives_entry": test_screen_outlives_entry();
+      "ignored_tones_stop":  test_ignored_tones_stop();
       "random":              test_random(400);
       default:               $fatal(1, "tb_cbd_allocator: no test named %s", name);
     endcase
