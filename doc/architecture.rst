@@ -156,7 +156,7 @@ DROPPED     confirmed tone that found no free context
 IGNORED     tone seen first while allocation was disabled, or confirmed while disabled or out of band
 ==========  ====================================================
 
-When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took at least one peak while pending, 5 bits, saturating at 31), its C, its start estimate, its rate, whether it has loaded a screen and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
+When a release is applied, a TRACKED entry that names the released context becomes DROPPED and keeps its tone until it ages out, so a tone that outlives its burst still merges and is not allocated again. Each entry holds the tone and the S of its strongest sighting while pending, the frames of its first and last sighting, its sighting count n (frames in which it took at least one peak while pending, 5 bits, saturating at 31), its C, its start estimate, its rate, whether it has reached C sightings and, when tracked, its context. Context ownership (the busy set) is separate from the table. A tracked entry can age out while its context stays busy.
 
 A screen is loaded when a tone is sighted C times (Peaks, step 5) and lasts to the end frame E of the burst that its segment describes, whatever becomes of the tone's entry or context. It holds the tone and S of the entry after that sighting, a rate and E. Its reach R is 2,816 (3,300 Hz, 11/16 of the symbol rate) at 4,800 baud and 1,408 (1,650 Hz) at 2,400 baud.
 
@@ -177,8 +177,8 @@ Each peak of frame f is handled in bin order:
 1. The peak counter increments.
 2. Segment lookup: the lowest enabled segment with ``low <= tone <= high``. With none, the out-of-band counter increments and the peak is dropped.
 3. Screen: the peak is dropped when any screen has ``|tone - tone_s| <= R_s`` and ``4 S < S_s``, where tone_s, S_s and R_s are that screen's tone, S and reach, and S is the peak's 34-bit moving sum. The difference is that of the signed tones, without wrap, as in the merge. Screens loaded by earlier peaks of the same frame apply at once. A screened peak sets the last sighting of the entry that step 4 would pick for it to f, and does nothing else: it gives no sighting, changes no tone or S, confirms nothing and starts no entry. No counter but the peak counter counts it.
-4. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, or IGNORED and has loaded no screen, n increments if its last sighting was before f (so an entry counts one sighting a frame, and none after a screened peak of the same frame), and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
-5. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. An IGNORED entry that has loaded no screen loads one in the same way and stays IGNORED, with no counter. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. The entry then loads a screen into the lowest free screen, with the segment's rate and ``E = first + ceil(sps L / 128) + 6`` for its samples per symbol (16 at 4,800 baud, 32 at 2,400) and ``L = 192 + P + 16 floor((P - 1) / 256)`` symbols for its payload length P. E covers the burst's carrier, preamble, UW, payload and pilot blocks from the first sighting, and six frames for the start of the burst within the first sighting's frame and the tail of the four-frame sum. When the tone has left every segment, the screen takes the entry's own rate and P = 2,048. With no free screen, none is loaded. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
+4. Merge: the lowest-numbered non-free entry with ``|tone - entry.tone| <= radius`` (the difference of the signed tones, without wrap) takes the peak. Its last sighting becomes f and the merge counter increments. While the entry is PENDING, or IGNORED and short of C sightings, n increments if its last sighting was before f (so an entry counts one sighting a frame, and none after a screened peak of the same frame), and a merged peak with a larger S than the entry's replaces the entry's tone and S. Otherwise the entry's tone is not changed. The first sighting can come from a few samples of carrier at the end of a frame and give a poor tone, and the strongest sighting before confirmation gives the coarse DDS word.
+5. Confirmation: a PENDING entry is confirmed by the peak that brings n to C, provided ``f - first < 24``. An IGNORED entry short of C sightings loads a screen in the same way and stays IGNORED, with no counter. C is set at the first sighting. An entry in a 2,400-baud segment has C = 16. An entry in a 4,800-baud segment has C = 14 when an enabled 2,400-baud segment lies within ``1024 + radius`` of its tone (``low - 1024 - radius <= tone <= high + 1024 + radius``, 1,200 Hz plus the merge radius), and C = 10 otherwise. An entry that has not reached C sightings by ``f - first = 23`` is not confirmed later. It stays PENDING and keeps taking its peaks until it ages out, when it counts as expired. On confirmation the segment lookup is repeated with the entry's tone, and that segment gives mode, rate and payload length. The entry then loads a screen into the lowest free screen, with the segment's rate and ``E = first + ceil(sps L / 128) + 6`` for its samples per symbol (16 at 4,800 baud, 32 at 2,400) and ``L = 192 + P + 16 floor((P - 1) / 256)`` symbols for its payload length P. E covers the burst's carrier, preamble, UW, payload and pilot blocks from the first sighting, and six frames for the start of the burst within the first sighting's frame and the tail of the four-frame sum. When the tone has left every segment, the screen takes the entry's own rate and P = 2,048. With no free screen, none is loaded, and the entry counts as having reached C sightings all the same. If allocation is disabled or the tone is now out of band, the entry becomes IGNORED and the ignored counter increments. Otherwise the detection counter increments, and the lowest free context is assigned (TRACKED, init token sent) or, with none free, the entry becomes DROPPED and the drop counter increments.
 6. A peak that merges with no entry is a new tone. It takes the lowest free entry as PENDING with n = 1, or as IGNORED (and counted) when allocation is disabled. Its start estimate is ``128 (f - 3) - guard`` and its rate is its segment's. With the table full the tone-full counter increments and the peak is dropped.
 
 Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble of a burst shows lines at f +- Rs/2 for at most ``(32 sps + 640) / 128`` frames, 9 at 4,800 baud and 13 at 2,400 baud, so each C is one more than the longest line that can fall in the entry's segment. A 2,400-baud line lies 1,200 Hz from its carrier and can fall in a neighbouring 4,800-baud segment, which is why such entries near a 2,400-baud segment need 14. At 2,400 baud C is 16, which also leaves room for the RRC tails. A noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames. A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop.

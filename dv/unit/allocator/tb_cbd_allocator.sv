@@ -97,7 +97,7 @@ module tb_cbd_allocator;
     longint    estimate     [  NumEntries];
     int        rate         [  NumEntries];
     int        owner        [  NumEntries];  // context of a tracked entry
-    bit        loaded       [  NumEntries];  // has loaded a screen
+    bit        loaded       [  NumEntries];  // has reached C sightings
     bit        screen_used  [  NumScreens];
     int        screen_tone  [  NumScreens];
     longint    screen_power [  NumScreens];
@@ -162,6 +162,8 @@ module tb_cbd_allocator;
       int payload;
       int slot;
       int screen_rate_value;
+      // The C-th sighting marks the entry whether or not a screen is free
+      loaded[e] = 1'b1;
       slot = -1;
       for (int k = NumScreens - 1; k >= 0; k--) if (!screen_used[k]) slot = k;
       if (slot < 0) begin
@@ -260,7 +262,7 @@ module tb_cbd_allocator;
         int needed;
         bit counting;
         counts.merges++;
-        // An IGNORED entry that has loaded no screen counts its sightings as a PENDING one does
+        // An IGNORED entry below C sightings counts them as a PENDING one does
         counting = state[hit] == Pending || (state[hit] == Ignored && !loaded[hit]);
         // One sighting a frame, however many peaks merge
         if (counting && last[hit] != frame && sightings[hit] < SightingMax) begin
