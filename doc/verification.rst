@@ -146,7 +146,7 @@ Each test is a make target in ``make test`` unless it is marked as a longer run.
      - FFT output, power, moving sums, floor, hot count, tests and tones bin by bin against the model
      - single tones, band edge, noise, adjacent-bin tones, 32 carriers, modulated 4,800-baud burst, steady CW, settings changed at ticks, and a carrier 0.12 bin from its bin centre with a neighbour of twice its power 900 Hz below it, with its mirror above, each of which must be a peak in at least 14 of its 18 full-sum frames
    * - ``test-allocator``
-     - 33rd burst, preamble lines, a burst on a busy context's line, 32 carriers, allocation enable mid-carrier, out of band, segment commit, release rule, expiry, full table, start clamp, and the screen: reach at R and R + 1 at both rates, ``4 S`` at and one below S, S at the top of its range, a screened peak that would have merged, confirmed or started an entry and instead keeps the merge's entry from ageing with no sighting, a confirmation followed by a weak peak in the same frame, the end frame E at E and E + 1 with zero to two pilot blocks, a screen outliving the release, the merge end M at M and M + 1 at both rates and a later burst on the same tone after it, DROPPED and IGNORED confirmations, an out-of-band confirmation with the first sighting's rate and the longest payload, a tone first seen while allocation is disabled that takes its screen at its C-th sighting, allocation enabled while such a tone is on air, overlapping screens, mixed rates, a commit before confirmation, a table full of screened entries, and the random run
+     - 33rd burst, preamble lines, a burst on a busy context's line, 32 carriers, allocation enable mid-carrier, out of band, segment commit, release rule, expiry, full table, start clamp, and the screen: reach at R and R + 1 at both rates, ``4 S`` at and one below S, S at the top of its range, a screened peak that would have merged, confirmed or started an entry and instead keeps the merge's entry from ageing with no sighting, a confirmation followed by a weak peak in the same frame, E at E and E + 1 with zero to two pilot blocks, a screen outliving its context's release and its entry, TRACKED entries kept through six frames without a sighting and freed after seven, DROPPED ones freed after three, a steady confirmed tone never allocated again, DROPPED and IGNORED confirmations, an out-of-band confirmation with the first sighting's rate and the longest payload, a tone first seen while allocation is disabled that loads its screen at its C-th sighting, allocation enabled while such a tone is on air, 48 screens in use and a confirmation that then loads none, overlapping screens, mixed rates, a commit before confirmation, 48 steady ignored tones that stop before a burst on a former tone, and the random run
      - every tone state and transition, each screen boundary
    * - ``formal-allocator``
      - ownership proof on a 4-context build by k-induction (depth 6)
