@@ -61,8 +61,8 @@ module cbd_allocator #(
   localparam int unsigned FullFrameW = CountW - FrameShift;
   localparam int unsigned SegmentW = 2;
   localparam int unsigned FifoW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
-  localparam int unsigned LastW = 2;
-  localparam int unsigned AgeW = 6;
+  localparam int unsigned LastW = 3;
+  localparam int unsigned AgeW = 5;
   localparam int unsigned StepW = AgeW + 1;
   localparam logic [AgeW-1:0] AgeMax = '1;
   localparam int unsigned SeenW = 5;
@@ -70,9 +70,10 @@ module cbd_allocator #(
   localparam logic [SeenW-1:0] ConfirmSightings4800 = 5'd10;
   localparam logic [SeenW-1:0] ConfirmSightingsNear2400 = 5'd14;  // may be a 2,400-baud line
   localparam logic [SeenW-1:0] ConfirmSightings2400 = 5'd16;
-  localparam logic [AgeW-1:0] ConfirmWindow = 6'd24;
+  localparam logic [AgeW-1:0] ConfirmWindow = 5'd24;
   localparam int unsigned LineReach = 1024;  // 1,200 Hz, half the 2,400-baud symbol rate
   localparam int unsigned LastMax = 2;
+  localparam int unsigned LastMaxTracked = 6;  // bridges a carrier hidden for a few frames
   localparam int unsigned EstimateOffset = 384;  // three frames
   localparam int unsigned BacklogLimit = 7424;
   localparam int unsigned ScreenReach4800 = 2816;  // 3,300 Hz, 11/16 of the symbol rate
@@ -85,8 +86,6 @@ module cbd_allocator #(
   localparam int unsigned SymbolsW = 13;
   localparam int unsigned ScreenW = 11;  // up to 1,138 frames for a 12-bit payload at 2,400 baud
   localparam logic [ScreenW-1:0] StepMax = '1;
-  localparam logic [AgeW-1:0] MergeEnd4800 = 6'(16 + ScreenTail);  // 128 carrier symbols
-  localparam logic [AgeW-1:0] MergeEnd2400 = 6'(32 + ScreenTail);
 
   // A tone that has left every segment at its confirmation is screened for the longest burst
   localparam int unsigned LongestPayload = 2048;
@@ -118,9 +117,16 @@ module cbd_allocator #(
     logic [GuardW-1:0]       guard;      // guard setting of the first sighting
     cbd_pkg::rate_e          rate;
     logic [CtxW-1:0]         ctx;
-    logic                    screen;       // confirmed, or sighted C times while ignored
-    logic [ScreenW-1:0]      frames_left;  // frames to the end frame of the screen
+    logic                    screen_loaded;  // sighted C times, whether or not a slot was free
   } entry_t;
+
+  typedef struct packed {
+    logic                    used;
+    logic signed [ToneW-1:0] tone;
+    logic [PowerW-1:0]       power;
+    cbd_pkg::rate_e          rate;
+    logic [ScreenW-1:0]      frames_left;  // frames to the end frame
+  } screen_t;
 
   typedef struct packed {
     logic [CtxW-1:0]   ctx;
@@ -145,6 +151,8 @@ module cbd_allocator #(
   logic        [     PowerW-1:0] peak_power_q;
   entry_t      [ NumEntries-1:0] tones_q;
   entry_t      [ NumEntries-1:0] tones_d;
+  screen_t     [ NumEntries-1:0] screens_q;
+  screen_t     [ NumEntries-1:0] screens_d;
   logic        [NumContexts-1:0] busy_q;
   logic        [NumContexts-1:0] busy_d;
 
@@ -185,6 +193,7 @@ module cbd_allocator #(
   logic                          free_hit_q;
   logic        [ NumEntries-1:0] free_first_q;  // one-hot
   logic                          screened_q;
+  logic        [ NumEntries-1:0] vacant_slot_q;  // one-hot, lowest screen not in use
 
   // SEGMENT LOOKUP
 
@@ -242,38 +251,20 @@ module cbd_allocator #(
   logic                         free_hit;
   logic        [NumEntries-1:0] free_first;
 
-  logic        [NumEntries-1:0] screen_hits;
-  logic                         screened;
-
-  // The distance is tested against both signs of the radius and of the screen's reach, which
-  // needs no negation of the difference
+  // The distance is tested against both signs of the radius, which needs no negation of the
+  // difference
   logic signed [       ToneW:0] radius;
-  logic        [    PowerW+1:0] peak_power_times_four;
 
   assign radius = (ToneW + 1)'(radius_q);
-  assign peak_power_times_four = {peak_power_q, 2'b00};
 
-  // A confirmed entry past its merge end only screens, and neither merges nor takes the refresh of
-  // a screened peak.
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       logic signed [ToneW:0] difference;
-      logic signed [ToneW:0] reach;
-      logic                  merge_ended;
       difference = (ToneW + 1)'(peak_tone_q) - (ToneW + 1)'(tones_q[e].tone);
-      reach = (tones_q[e].rate == cbd_pkg::Rate4800) ? (ToneW + 1)'(ScreenReach4800) :
-          (ToneW + 1)'(ScreenReach2400);
-      merge_ended = tones_q[e].screen && (tones_q[e].age >
-          ((tones_q[e].rate == cbd_pkg::Rate4800) ? MergeEnd4800 : MergeEnd2400));
-      match[e] = (tones_q[e].state != EntryFree) && !merge_ended && (difference <= radius) &&
+      match[e] = (tones_q[e].state != EntryFree) && (difference <= radius) &&
           (difference >= -radius);
-      screen_hits[e] = (tones_q[e].state != EntryFree) && tones_q[e].screen &&
-          (difference <= reach) && (difference >= -reach) &&
-          (peak_power_times_four < (PowerW + 2)'(tones_q[e].power));
     end
   end
-
-  assign screened = |screen_hits;
 
   // The lowest match and the lowest free entry are kept one-hot, so that no entry is ever
   // selected by an index past the end of the 48-entry table. The match takes each entry's
@@ -292,6 +283,40 @@ module cbd_allocator #(
       if (tones_q[e].state == EntryFree) begin
         free_hit   = 1'b1;
         free_first = NumEntries'(1) << e;
+      end
+    end
+  end
+
+  // SCREEN COMPARE AND VACANT SLOT
+
+  logic        [NumEntries-1:0] screen_hits;
+  logic                         screened;
+  logic        [NumEntries-1:0] vacant_slot;
+  logic        [    PowerW+1:0] peak_power_times_four;
+
+  assign peak_power_times_four = {peak_power_q, 2'b00};
+
+  always_comb begin
+    for (int k = 0; k < NumEntries; k++) begin
+      logic signed [ToneW:0] difference;
+      logic signed [ToneW:0] reach;
+      difference = (ToneW + 1)'(peak_tone_q) - (ToneW + 1)'(screens_q[k].tone);
+      reach = (screens_q[k].rate == cbd_pkg::Rate4800) ? (ToneW + 1)'(ScreenReach4800) :
+          (ToneW + 1)'(ScreenReach2400);
+      screen_hits[k] = screens_q[k].used && (difference <= reach) && (difference >= -reach) &&
+          (peak_power_times_four < (PowerW + 2)'(screens_q[k].power));
+    end
+  end
+
+  assign screened = |screen_hits;
+
+  // Registered in the lookup with the other results. No slot changes between the lookup and the
+  // apply of a peak, so the slot is still vacant when the apply loads it.
+  always_comb begin
+    vacant_slot = '0;
+    for (int k = NumEntries - 1; k >= 0; k--) begin
+      if (!screens_q[k].used) begin
+        vacant_slot = NumEntries'(1) << k;
       end
     end
   end
@@ -336,10 +361,10 @@ module cbd_allocator #(
   assign matched_rate = matched.rate;
   assign matched_power = matched.power;
 
-  // An IGNORED entry with no screen counts its sightings like a PENDING one, and the C-th gives
-  // it a screen alone
+  // An IGNORED entry that has loaded no screen counts its sightings like a PENDING one, and the
+  // C-th loads a screen and nothing more
   assign counting = (matched_state == EntryPending) || (matched_state == EntryIgnored &&
-      !matched.screen);
+      !matched.screen_loaded);
 
   // A stronger sighting while pending moves the tone before the confirmation looks at it
   assign stronger = counting && (peak_power_q > matched_power);
@@ -472,10 +497,11 @@ module cbd_allocator #(
 
   // AGING
 
-  entry_t [NumEntries-1:0] aged;
-  logic   [NumEntries-1:0] expiring;
-  logic   [NumEntries-1:0] expiring_q;
-  logic   [  ExpiredW-1:0] expired;
+  entry_t  [NumEntries-1:0] aged;
+  logic    [NumEntries-1:0] expiring;
+  logic    [NumEntries-1:0] expiring_q;
+  logic    [  ExpiredW-1:0] expired;
+  screen_t [NumEntries-1:0] aged_screens;
 
   always_comb begin
     aged     = tones_q;
@@ -483,24 +509,33 @@ module cbd_allocator #(
     for (int e = 0; e < NumEntries; e++) begin
       logic [StepW-1:0] since_last;
       logic [StepW-1:0] since_first;
-      logic [  ScreenW:0] screen_left;  // with the borrow on top
+      logic [StepW-1:0] last_max;
       since_last  = StepW'(tones_q[e].last) + age_step;
       since_first = StepW'(tones_q[e].age) + age_step;
-      screen_left = {1'b0, tones_q[e].frames_left} - {1'b0, step_q};
+      last_max = (tones_q[e].state == EntryTracked) ? StepW'(LastMaxTracked) : StepW'(LastMax);
       if (tones_q[e].state != EntryFree) begin
-        if (tones_q[e].screen) begin
-          if (screen_left[ScreenW]) begin
-            aged[e].state = EntryFree;
-          end else begin
-            aged[e].frames_left = screen_left[ScreenW-1:0];
-            aged[e].age = (since_first > StepW'(AgeMax)) ? AgeMax : AgeW'(since_first);
-          end
-        end else if (since_last > StepW'(LastMax)) begin
+        if (since_last > last_max) begin
           aged[e].state = EntryFree;
           expiring[e]   = (tones_q[e].state == EntryPending);
         end else begin
           aged[e].last = LastW'(since_last);
           aged[e].age  = (since_first > StepW'(AgeMax)) ? AgeMax : AgeW'(since_first);
+        end
+      end
+    end
+  end
+
+  // A screen is freed on the borrow, when the step passes the frames left (f > E)
+  always_comb begin
+    aged_screens = screens_q;
+    for (int k = 0; k < NumEntries; k++) begin
+      logic [ScreenW:0] screen_left;  // with the borrow on top
+      screen_left = {1'b0, screens_q[k].frames_left} - {1'b0, step_q};
+      if (screens_q[k].used) begin
+        if (screen_left[ScreenW]) begin
+          aged_screens[k].used = 1'b0;
+        end else begin
+          aged_screens[k].frames_left = screen_left[ScreenW-1:0];
         end
       end
     end
@@ -525,8 +560,9 @@ module cbd_allocator #(
 
   // MERGED AND NEW ENTRY
 
-  entry_t updated;
-  entry_t fresh;
+  entry_t  updated;
+  entry_t  fresh;
+  screen_t loaded;
 
   always_comb begin
     updated      = matched;
@@ -539,11 +575,7 @@ module cbd_allocator #(
       updated.power = peak_power_q;
     end
     if (screen_load) begin
-      updated.screen      = 1'b1;
-      updated.frames_left = confirm_frames_left;
-      if (confirm_band_hit) begin
-        updated.rate = confirm_rate;
-      end
+      updated.screen_loaded = 1'b1;
     end
     if (confirm) begin
       if (!alloc_enable_q || !confirm_band_hit) begin
@@ -555,6 +587,16 @@ module cbd_allocator #(
         updated.state = EntryDropped;
       end
     end
+  end
+
+  // The screen takes the tone and S after the peak, and the rate of its segment
+  always_comb begin
+    loaded             = '0;
+    loaded.used        = 1'b1;
+    loaded.tone        = confirm_tone;
+    loaded.power       = stronger ? peak_power_q : matched_power;
+    loaded.rate        = confirm_band_hit ? confirm_rate : matched_rate;
+    loaded.frames_left = confirm_frames_left;
   end
 
   always_comb begin
@@ -573,6 +615,7 @@ module cbd_allocator #(
   always_comb begin
     state_d     = state_q;
     tones_d     = tones_q;
+    screens_d   = screens_q;
     busy_d      = busy_q;
     events_d    = '0;
     expired_d   = expired;
@@ -626,6 +669,12 @@ module cbd_allocator #(
               tones_d[e] = updated;
             end
           end
+          // With every slot in use no screen is loaded
+          for (int k = 0; k < NumEntries; k++) begin
+            if (screen_load && vacant_slot_q[k]) begin
+              screens_d[k] = loaded;
+            end
+          end
         end else if (free_hit_q) begin
           events_d.ignored = !alloc_enable_q;
           for (int e = 0; e < NumEntries; e++) begin
@@ -645,7 +694,7 @@ module cbd_allocator #(
       end
 
       // Releases leave in the order they came, one a cycle. An entry still tracking the
-      // released context keeps its tone and screen as DROPPED until it is freed.
+      // released context keeps its tone as DROPPED until it ages out.
       StRelease: begin
         if (release_due) begin
           release_pop = 1'b1;
@@ -661,8 +710,9 @@ module cbd_allocator #(
       end
 
       StAge: begin
-        tones_d = aged;
-        state_d = StIdle;
+        tones_d   = aged;
+        screens_d = aged_screens;
+        state_d   = StIdle;
       end
 
       default: state_d = StIdle;
@@ -714,6 +764,40 @@ module cbd_allocator #(
     assign tones_q[e] = entry_q;
   end
 
+  // SCREEN TABLE
+
+  // One gate a slot, opened by its load and by the age step while it is in use
+  logic [NumEntries-1:0] screen_write;
+
+  for (genvar k = 0; k < NumEntries; k++) begin : g_screen
+    screen_t slot_q;
+    logic    load_write;
+    logic    age_write;
+    logic    slot_clk;
+
+    assign load_write = state_q == StApply && band_hit_q && !screened_q && screen_load &&
+        vacant_slot_q[k];
+    assign age_write = state_q == StAge && screens_q[k].used;
+    assign screen_write[k] = load_write || age_write;
+
+    cbd_clock_gate u_gate (
+        .clk_i    (free_clk_i),
+        .en_i     (screen_write[k]),
+        .test_en_i(test_en_i),
+        .clk_o    (slot_clk)
+    );
+
+    always_ff @(posedge slot_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_q <= '0;
+      end else if (screen_write[k]) begin
+        slot_q <= screens_d[k];
+      end
+    end
+
+    assign screens_q[k] = slot_q;
+  end
+
   // REGISTERS
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -744,6 +828,7 @@ module cbd_allocator #(
       free_hit_q    <= 1'b0;
       free_first_q  <= '0;
       screened_q    <= 1'b0;
+      vacant_slot_q <= '0;
     end else if (state_q == StLookup) begin
       band_hit_q    <= band_hit;
       band_index_q  <= band_index;
@@ -753,6 +838,7 @@ module cbd_allocator #(
       free_hit_q    <= free_hit;
       free_first_q  <= free_first;
       screened_q    <= screened;
+      vacant_slot_q <= vacant_slot;
     end
   end
 
@@ -1052,8 +1138,8 @@ module cbd_allocator #(
   screened_silent_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StApply && band_hit_q && screened_q |->
-      (entry_write & ~match_first_q) == '0 && !token_load && busy_d == busy_q &&
-      events_d == peak_only)
+      (entry_write & ~match_first_q) == '0 && screen_write == '0 && screens_d == screens_q &&
+      !token_load && busy_d == busy_q && events_d == peak_only)
   else $error("cbd_allocator: a screened peak wrote beyond its refresh or raised an event");
 
   ignored_screen_silent_a :
@@ -1089,16 +1175,8 @@ module cbd_allocator #(
 
     screen_not_pending_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(tones_q[e].screen && tones_q[e].state == EntryPending))
-    else $error("cbd_allocator: tone entry %0d is pending with a screen", e);
-
-    // A screen keeps the tone and S of its confirmation until the entry is taken again
-    screen_held_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        tones_q[e].screen && tones_d[e].screen |->
-        tones_d[e].tone == tones_q[e].tone && tones_d[e].power == tones_q[e].power &&
-        tones_d[e].rate == tones_q[e].rate)
-    else $error("cbd_allocator: tone entry %0d changed its screen's tone, S or rate", e);
+        !(tones_q[e].screen_loaded && tones_q[e].state == EntryPending))
+    else $error("cbd_allocator: tone entry %0d is pending and has loaded a screen", e);
 
     tone_entry_in_domain_a :
     assert property (@(posedge free_clk_i) disable iff (!rst_ni) entry_write[e] |-> enable_o)
@@ -1109,6 +1187,37 @@ module cbd_allocator #(
     assert property (@(posedge free_clk_i) disable iff (!rst_ni)
         !entry_write[e] |=> $stable(tones_q[e]))
     else $error("cbd_allocator: tone entry %0d changed without a write", e);
+`endif
+
+  end
+
+  // Screen table banks, checked as the tone table's
+  for (genvar k = 0; k < NumEntries; k++) begin : g_screen_check
+    screen_write_complete_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !screen_write[k] |-> screens_d[k] == screens_q[k])
+    else $error("cbd_allocator: screen %0d changes in a step that does not write it", k);
+
+    screen_load_vacant_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        screen_write[k] && state_q == StApply |-> !screens_q[k].used)
+    else $error("cbd_allocator: screen %0d loaded while in use", k);
+
+    screen_held_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        screens_q[k].used |=> !screens_q[k].used || ($stable(screens_q[k].tone) &&
+        $stable(screens_q[k].power) && $stable(screens_q[k].rate)))
+    else $error("cbd_allocator: screen %0d changed its tone, S or rate before it was freed", k);
+
+    screen_in_domain_a :
+    assert property (@(posedge free_clk_i) disable iff (!rst_ni) screen_write[k] |-> enable_o)
+    else $error("cbd_allocator: screen %0d written with the allocator's domain closed", k);
+
+`ifdef CBD_GATES_OPEN
+    screen_hold_a :
+    assert property (@(posedge free_clk_i) disable iff (!rst_ni)
+        !screen_write[k] |=> $stable(screens_q[k]))
+    else $error("cbd_allocator: screen %0d changed without a write", k);
 `endif
 
   end
