@@ -801,7 +801,8 @@ Bank                               Bits            Write                        
 ``buffer_q`` rows                  32 per row      ``load_data_q`` for the two rows loaded,      the write
                                                    the accepted decimated sample for its row
                                                    (matched filter)
-``tones_q[e]``                     98 per entry    ``entry_write[e]`` (allocator)                the write
+``tones_q[e]``                     87 per entry    ``entry_write[e]`` (allocator)                the write
+``screens_q[k]``                   63 per slot     ``screen_write[k]`` (allocator)               the write
 RW register words                  32 per word     ``write`` to that word                        ``write_due_q`` and ``decode_q.word`` of that word
 shadow segment words               per word        ``write`` to that word                        ``write_due_q`` and ``decode_q.word`` of that word
 active segment table               all             ``seg_commit``                                ``commit_due_q``
@@ -817,7 +818,7 @@ scanner peak FIFO row              83 per row      push into that row           
 flop RAM row                       one word        write of that row                             the write
 =================================  ==============  ============================================  ====================================================
 
-The allocator forms ``entry_write[e]`` from the step that changes entry e: the apply step for the matched or the free entry (for a screened peak, only the entry whose last sighting it refreshes), the release step for an entry that tracks the released context, and the age step for every entry that is not free.
+The allocator forms ``entry_write[e]`` from the step that changes entry e: the apply step for the matched or the free entry (for a screened peak, only the entry whose last sighting it refreshes), the release step for an entry that tracks the released context, and the age step for every entry that is not free. It forms ``screen_write[k]`` from the load of screen k and, while screen k is in use, the age step.
 
 ``buffer_q`` is the matched filter's window of 80 words (the 64 samples kept per context and the 16 of the job). The history of all contexts is the 1P 2048x64 macro ``u_history``, which falls under the RAM rule below. Flop RAM rows are the rows of the ``cbd_sram_1p`` and ``cbd_sram_2p`` arrays of 4,096 bits or less, which are built in flops in both builds. Both wrappers build each such row as a ``cbd_ram_row``, which holds the row's gate, its hold of the write and its hold check. A larger array is a macro in the macro build and only stands in for it in the flop build, so its rows take no gates there. With gates on those rows ``test-top-moderate`` had not finished after ten minutes and held about 3 GB, where it takes well under a minute.
 
