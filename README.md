@@ -51,7 +51,7 @@ The tools that run each step and their versions are listed in `tools/README.rst`
 
 ## Layout
 
-The default build synthesizes to about 221,000 cells, so it is laid out unit by unit from one flow configuration (`syn/pnr/config.mk`) and one set of unit constraints (`syn/cbd_unit.sdc`). Every unit is laid out at full size with its SRAM macros. The largest (back, about 64,000 cells after layout) took under a minute and a half on a lightly loaded machine, and a reduced configuration would not time the real paths. The unit constraints put one clock on `clk_i` and on `free_clk_i`, which `cbd_top` ties together, so the bank and row gates and every register behind them are timed and get a clock tree. The layout summary fails on an unclocked register, an unconstrained endpoint or a clock net that the clock tree step did not build. Fewer contexts shrink the allocator (39,200 to 26,800 cells at 16 contexts) but hardly change the front (47,800 to 42,300) or the back (53,900 to 53,700), whose per-context state is in SRAM. Unit ports get 30% of the period as their maximum input and output delay, and separate minimum delays. The reset synchronizer, the two top-level clock gates and the top level as a whole are not laid out.
+The default build synthesizes to about 246,000 cells, so it is laid out unit by unit from one flow configuration (`syn/pnr/config.mk`) and one set of unit constraints (`syn/cbd_unit.sdc`). Every unit is laid out at full size with its SRAM macros. The largest (back, about 64,000 cells after layout) took under a minute and a half on a lightly loaded machine, and a reduced configuration would not time the real paths. The unit constraints put one clock on `clk_i` and on `free_clk_i`, which `cbd_top` ties together, so the bank and row gates and every register behind them are timed and get a clock tree. The layout summary fails on an unclocked register, an unconstrained endpoint or a clock net that the clock tree step did not build. Fewer contexts shrink the allocator, whose tone and screen tables hold 16 more entries than there are contexts, but hardly change the front (47,800 to 42,300 cells at 16 contexts) or the back (53,900 to 53,700), whose per-context state is in SRAM. The allocator went from 39,200 to 26,800 cells at 16 contexts before the screen table, and was not synthesized at 16 contexts since. Unit ports get 30% of the period as their maximum input and output delay, and separate minimum delays. The reset synchronizer, the two top-level clock gates and the top level as a whole are not laid out.
 
 ## Measured results
 
@@ -74,8 +74,8 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 | false sync on noise only, per scanner frame | 0.1% | 0 of 20,000 frames at each rate | `false-sync` |
 | frequency-estimate variance over the Cramér-Rao bound at 6 dB, 4,800 / 2,400 baud | 2 | 1.82 / 1.92 | `curves` |
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
-| setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.11 ns by the synthesis tool's estimate of the layout, -3.03 ns in the netlist as written (201 endpoints, -173.7 ns in all) | `synth` |
-| cells, area and flops, whole block | none set | 222,563 cells, 7.89 mm2 (4.44 mm2 in 15 SRAM macros), 34,787 flops | `synth` |
+| setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.008 ns by the synthesis tool's estimate of the layout, -2.60 ns in the netlist as written (239 endpoints, -118.6 ns in all) | `synth` |
+| cells, area and flops, whole block | none set | 246,135 cells, 8.24 mm2 (4.44 mm2 in 15 SRAM macros), 38,006 flops | `synth` |
 | layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (262,653 cells, 3.79 mm2 of cells and 4.44 mm2 of macros in all), every unit on the current RTL, and no flop of a unit netlist removed | `pnr` |
 | setup and hold slack of the 9 laid-out units, slow and fast corner, every register clocked | 0, no unclocked register or unconstrained endpoint | worst setup +1.04 ns (ring, slow corner), worst hold +0.022 ns (scanner, fast corner), 0 unclocked registers and 0 unconstrained endpoints in each unit | `pnr` |
 | routed netlist of each unit equal to its RTL | proved | 9 of 9 proved (the back in 99 s, the others in 1 to 46 s) | `pnr`, `equivalence` |
@@ -109,7 +109,7 @@ The default build synthesizes to about 221,000 cells, so it is laid out unit by 
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
 - A 4,800-baud carrier whose first sighting falls in a 2,400-baud segment, or whose segment changes rate by a commit before confirmation, needs 16 sightings and can be lost. A lookback guard above 778 samples can miss the 40 ms catch-up target at the 24-frame confirmation limit.
 - `false-sync` allocates no context on noise only, so it does not exercise the UW search.
-- The netlist as written misses 64 MHz at the slow corner on 201 endpoints (`synth`): the back's shared multipliers (-3.03 ns on 61 endpoints; best -1.98 ns in five earlier attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the scanner's bin-pass products (-1.89 ns on 68, two attempts, and -1.61 ns on 42 before the bin window was widened), the allocator's start sample after the 48-way entry selection (-0.99 ns on 64, one attempt) and the scheduler's borrow from the ring count (-0.85 ns on 8). These figures move by up to 2 ns between runs in units that did not change, and the frame sync's Es/N0 square (-0.49 ns on 2 in the previous run) meets the clock in this one. The tool's estimate of the layout meets the clock, and every unit met it after layout at both corners (`pnr`).
+- The netlist as written misses 64 MHz at the slow corner on 239 endpoints (`synth`): the scanner's bin-pass and FFT products (-2.60 ns on 108, two attempts, and -1.89 ns on 68 in the previous run), the back's shared multipliers (-2.01 ns on 71; best -1.98 ns in five earlier attempts, since a single registered 25 x 17 multiplier already misses by 0.65 ns), the allocator's start sample after the 48-way entry selection (-0.38 ns on 59, with the screen table, against -0.99 ns on 64 before it) and the frame sync's Es/N0 square (-0.09 ns on 1). These figures move by up to 2 ns between runs in units that did not change, and the scheduler's borrow from the ring count (-0.85 ns on 8 in the previous run) meets the clock in this one. The tool's estimate of the layout meets the clock, by 0.008 ns, and every unit met it after layout at both corners (`pnr`).
 - The routed units are proved equal to their RTL with the rule on several clocks off, because every bank gate counts as a clock of its own to the checker.
 - Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
 - The frame sync and the scanner are synthesized for layout in the synthesis tool's provable mode. For the frame sync it costs about 16% in cells and 3.4 ns of setup slack at the slow corner, and a build without it has not been tried since the store fix. The scanner is smaller and faster in that mode. The mode does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
