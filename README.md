@@ -76,9 +76,9 @@ The default build synthesizes to about 246,000 cells, so it is laid out unit by 
 | tracking phase variance over Bn T / (Es/N0), BPSK / QPSK / OQPSK at 4,800 and 2,400 baud | 1.5 | 1.02, 0.99 / 1.13, 0.93 / 1.13, 1.24 | `curves` |
 | setup slack at 64 MHz, slow corner, whole block with SRAM macros | 0 | +0.008 ns by the synthesis tool's estimate of the layout, -2.60 ns in the netlist as written (239 endpoints, -118.6 ns in all) | `synth` |
 | cells, area and flops, whole block | none set | 246,135 cells, 8.24 mm2 (4.44 mm2 in 15 SRAM macros), 38,006 flops | `synth` |
-| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (262,653 cells, 3.79 mm2 of cells and 4.44 mm2 of macros in all), every unit on the current RTL, and no flop of a unit netlist removed | `pnr` |
+| layout of the 9 units: routed nets, router DRC | all routed, 0 | every net routed and 0 violations in each unit (288,308 cells, 4.15 mm2 of cells and 4.44 mm2 of macros in all, the allocator 72,489 cells), every unit on the current RTL, and no flop of a unit netlist removed | `pnr` |
 | setup and hold slack of the 9 laid-out units, slow and fast corner, every register clocked | 0, no unclocked register or unconstrained endpoint | worst setup +1.04 ns (ring, slow corner), worst hold +0.022 ns (scanner, fast corner), 0 unclocked registers and 0 unconstrained endpoints in each unit | `pnr` |
-| routed netlist of each unit equal to its RTL | proved | 9 of 9 proved (the back in 99 s, the others in 1 to 46 s) | `pnr`, `equivalence` |
+| routed netlist of each unit equal to its RTL | proved | 9 of 9 proved (the back in about 60 s, the others in about 1 to 35 s) | `pnr`, `equivalence` |
 | synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
 | empty band (capacity test, samples 1,024 to 2,943) over the 32-burst load (256 samples with 32 contexts busy), nominal sample rate, typical corner, netlist activity | 20% | 10.8% (1.72 of 15.90 mW), and 27.1% (4.30 mW) at about 64 cycles per sample in the noise test, a stress case not held to the limit | `power` |
