@@ -58,7 +58,7 @@ The default build synthesizes to about 246,000 cells, so it is laid out unit by 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | clock | 64 MHz | 64 MHz (15.625 ns) in every timing figure below | `synth`, `pnr` |
-| top-level records against the model | every word | 51 top-level runs of `make test` pass with every record matched: 40 tests of the default build, 2 of them again with every clock gate forced open and 4 with the bank gates forced open, and 5 in the reduced builds. On the SRAM macro and gate cell models the modes tests and the capacity test passed, on the RTL before the scanner's engine clock was split | `test-top-*`, `test-macros` |
+| top-level records against the model | every word | 53 top-level runs of `make test` pass with every record matched: 42 tests of the default build, 2 of them again with every clock gate forced open and 4 with the bank gates forced open, and 5 in the reduced builds. On the SRAM macro and gate cell models the modes tests and the capacity test passed, on the RTL before the scanner's engine clock was split | `test-top-*`, `test-macros` |
 | 32 overlapping 4,800-baud bursts at 833 cycles per sample | no overrun, live edge within 40 ms | 32 records, no overrun, worst catch-up 538 samples (7.0 ms) | `test-top-capacity` |
 | 32 overlapping 4,800-baud bursts through the model, starts over six frames (grid) and within two frames on a 900 Hz comb of mixed modes at 15 dB | one record per burst, no drop | 201 of 201 runs each | `model-capacity-spread`, `model-capacity-two-frames` |
 | one burst at a time through the model, every mode and rate, 15 and 25 dB, 1,000 runs per case, and 500 with every context ending as NO_UW while its burst is on air | one detection and one record per burst | 12,000 of 12,000 and 6,000 of 6,000 runs | `model-lone-bursts`, `model-lone-bursts-no-uw` |
