@@ -454,9 +454,9 @@ We measured the build and the runs on a shared machine with a load average of 30
 
 The whole of ``make coverage`` (build, 26 runs and the summary) took 19.5 minutes on the idle machine with ``-j8``, 106 CPU minutes in all, and every run passed with its records matched with the model. That was before the changes under "CI run time" below. The runs of the longest tests are listed first in ``COVERAGE_LONG_TESTS``, so that make starts them first.
 
-Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 90 such points (71 line points and 19 branch points), which hold about 215 source lines.
+Verilator does not count some blocks. A block that leaves a function by ``return`` gets no counter at all, and some functions called from continuous assignments are counted only in the model's start-up code. Neither count says whether a test ran the block. ``scripts/coverage_uncounted.py`` reads the model's C++ sources and lists every RTL point of either kind, and the summary leaves them out of the figures and gives their number. This build has 92 such points (73 line points and 19 branch points).
 
-Over the 39 top-level tests of the default build, ``make coverage`` on commit 585dc23 gave 99.1% of lines and 97.1% of branches, and hit all 40 cover points, with ``dv/coverage_unhit.tsv`` empty. The exclusion rules took 109 points. ``cbd_regs`` (85.7% of branches) and ``cbd_ram_row`` (50%) are below 90%, because the hold arm of a register bank behind its own clock gate runs only when the gate passes an edge without a write, as in the ``-open`` runs, which the coverage set does not hold.
+Over the 41 top-level tests of the default build, ``make coverage`` on the RTL with the allocator's screen table gave 99.1% of lines and 97.0% of branches, and hit all 40 cover points, with ``dv/coverage_unhit.tsv`` empty. The exclusion rules took 114 points. ``cbd_regs`` (85.7% of branches) and ``cbd_ram_row`` (50%) are below 90%, because the hold arm of a register bank behind its own clock gate runs only when the gate passes an edge without a write, as in the ``-open`` runs, which the coverage set does not hold.
 
 .. list-table::
    :header-rows: 1
@@ -466,8 +466,8 @@ Over the 39 top-level tests of the default build, ``make coverage`` on commit 58
      - Lines hit
      - Branches hit
    * - ``cbd_allocator.sv``
-     - 105 of 108 (97.2%)
-     - 93 of 96 (96.9%)
+     - 156 of 159 (98.1%)
+     - 123 of 128 (96.1%)
    * - ``cbd_back.sv``
      - 83 of 83 (100.0%)
      - 76 of 76 (100.0%)
@@ -552,7 +552,7 @@ Over the 39 top-level tests of the default build, ``make coverage`` on commit 58
 
 The two branches of ``cbd_scanner_bins`` that no test reaches are the idle wait for a start, which sees no edge, because the bin pass's clock opens only with the start (the ``-open`` runs pass through it), and a frame marker that waits on a full peak FIFO, which a test could reach by holding the allocator in its lookup step for about a frame and none does.
 
-The last quadrant rotation of ``cbd_esn0`` and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed and have not been reviewed against the RTL yet.
+The last quadrant rotation of ``cbd_esn0`` and the ``default`` arms of the state machines in ``cbd_allocator``, ``cbd_frame_sync`` and ``cbd_record_out`` are missed and have not been reviewed against the RTL yet. In ``cbd_allocator`` no top-level test confirms a PENDING tone while allocation is disabled or after its tone has left every segment, so the IGNORED arm of the confirmation is missed at the top level. ``test-allocator`` reaches it (``enable_mid_carrier``, ``screen_ignored``, ``screen_out_of_band``).
 
 ``test-top-random-start`` is left out, because Verilator draws random initial values for the testbench's variables as well as for the block's, and that is not the test. The builds without QPSK or Es/N0 and the runs on the SRAM macro models are not the default build and are not run here.
 
