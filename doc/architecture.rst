@@ -183,7 +183,7 @@ Each peak of frame f is handled in bin order:
 
 Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble of a burst shows lines at f +- Rs/2 for at most ``(32 sps + 640) / 128`` frames, 9 at 4,800 baud and 13 at 2,400 baud, so each C is one more than the longest line that can fall in the entry's segment. A 2,400-baud line lies 1,200 Hz from its carrier and can fall in a neighbouring 4,800-baud segment, which is why such entries near a 2,400-baud segment need 14. At 2,400 baud C is 16, which also leaves room for the RRC tails. A noise peak or a fluctuation of a data spectrum would need C sightings with no gap of more than two frames. A real carrier lasts 128 symbols (16 frames at 4,800 baud, 32 at 2,400) and shows in the moving sum for three frames more. A dropped burst's lines expire unconfirmed, so one dropped burst counts one drop.
 
-The count alone did not keep a burst's own spectrum out. Right after the preamble, the bins beside a line hold the falling edge of the burst's data spectrum, which passes the peak tests now and then, so one to three edge peaks could complete the line's entry. After a burst's own entry had aged out, its data spectrum, or its carrier after a gap of three frames, could also be sighted C times on its own. Such a context demodulates the burst off its carrier, and some position in the payload can pass the UW test, so a record of a carrier never sent could end OK. The screen keeps these peaks out of the table for as long as the burst lasts, whether the burst got a context, was dropped or was ignored, and whatever its record:
+The count alone does not keep a burst's own spectrum out. Right after the preamble, the bins beside a line hold the falling edge of the burst's data spectrum, which passes the peak tests now and then, so one to three edge peaks can complete the line's entry. After a burst's own entry has aged out, its data spectrum, or its carrier after a gap of three frames, can also be sighted C times on its own. Such a context would demodulate the burst off its carrier, and some position in the payload can pass the UW test, so a record of a carrier never sent could end OK. The screen keeps these peaks out of the table for as long as the burst lasts, whether the burst got a context, was dropped or was ignored, and whatever its record:
 
 - A burst's preamble lines and data spectrum lie within 0.675 Rs of its carrier, and each of their peaks holds a small part of its power, because a 32-symbol line shows in a four-frame sum for only a few frames and the data spectrum spreads over about 22 bins at 4,800 baud and 11 at 2,400. On the model without the screen, the sightings of the extra entries of single bursts (``model-lone-bursts``) lay at a median of 0.11 (lines) to 0.22 (data spectrum) of the carrier's S, and at most 0.52.
 - The sightings of real carriers before their confirmation in the capacity runs (grid and comb, starts within 2 and 6 frames, 101 seeds each) never fell below 0.348 of the S of a confirmed entry within reach, and 0.39 in the comb, where a BPSK carrier lies beside carriers of twice its power. A threshold of a half would cut 8% to 13% of those sightings, and one of an eighth left 10 of 54 extra entries with C sightings.
@@ -217,9 +217,9 @@ grid, 2, 4 and 6 frames, ``capacity_grid_extra`` and 400 more  401, 400, 397 of 
 comb, 2, 4 and 6 frames, ``capacity_comb_extra`` and 400 more  401, 401, 400 of 401     0, 0, 0     0, 0, 1
 =============================================================  =======================  ==========  ==========
 
-The columns count runs in which a burst got two records and runs in which a burst got none. The failing runs of the further seeds have two causes. In ``capacity_grid_extra_209`` and ``_375`` and ``capacity_comb_extra_382``, all with the starts over six frames, a carrier seen in nine frames, one short of C, is then hidden by a neighbour's preamble line two bins away and gets neither a record nor a drop. In ``capacity_grid_extra_172`` (four frames), ``_318`` and ``_395`` (six frames) a burst gets a second record from a new tone near its own after its entry has aged out, where the overlapping data spectra of several neighbours sum to more than the burst's own S, which the screen does not cover. In the run traced (172) the burst's context had ended early with a LOST record. Both are in the README's known issues. Before the screen six further runs gave a burst two records.
+The columns count runs in which a burst got two records and runs in which a burst got none. The failing runs of the further seeds have two causes. In ``capacity_grid_extra_209`` and ``_375`` and ``capacity_comb_extra_382``, all with the starts over six frames, a carrier seen in nine frames, one short of C, is then hidden by a neighbour's preamble line two bins away and gets neither a record nor a drop. In ``capacity_grid_extra_172`` (four frames), ``_318`` and ``_395`` (six frames) a burst gets a second record from a new tone near its own after its entry has aged out, where the overlapping data spectra of several neighbours sum to more than the burst's own S, which the screen does not cover. In the run traced (172) the burst's context had ended early with a LOST record. Both are in the README's known issues.
 
-``make model-lone-bursts`` runs one burst at a time through the whole model, at a random frequency within 13 kHz of the band centre, with random start, timing and phase and 256 payload symbols, in four segments of its own mode and rate. It covers every mode at both rates at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case (``LONE_BURST_RUNS`` sets the number), and every burst must give exactly one detection and one record. Every run passes, and so do the 48,000 runs with ``LONE_BURST_RUNS=4000``. Without the screen 51 of the 6,000 runs at 4,800 baud gave a second detection (217 of the 48,000), worst OQPSK at 25 dB. Almost every extra context lay 1,850 Hz to 2,700 Hz from its carrier, where a preamble line falls on the edge of the data spectrum, and in one BPSK run two extra contexts about 1,380 Hz either side of the carrier, on the mirror-image halves of its data spectrum, both ended as OK records.
+``make model-lone-bursts`` runs one burst at a time through the whole model, at a random frequency within 13 kHz of the band centre, with random start, timing and phase and 256 payload symbols, in four segments of its own mode and rate. It covers every mode at both rates at Eb/N0 of 15 dB and 25 dB, 1,000 runs per case (``LONE_BURST_RUNS`` sets the number), and every burst must give exactly one detection and one record. Every run passes, and so do the 48,000 runs with ``LONE_BURST_RUNS=4000``.
 
 ``make model-busy-line`` runs a short burst A (16 data symbols, 12 dB) and a burst B on its upper or lower preamble line (within 0.2 bin of A's tone plus or minus Rs/2), with B starting from six frames before A's line to eight frames after its start in steps of two, at 0, 6 and 10 dB above A and 6 dB below, in every mode at both rates, 192 runs per case, and the second plan review's case (R11 in ``design_review.rst``) on 400 noise seeds. Each burst must give exactly one detection and one record, told by its frequency, with no other record, drop or busy context, except that B 6 dB below A may give none. The bursts lie in each other's band, so the records' status and payload are reported and not checked.
 

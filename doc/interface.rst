@@ -259,6 +259,6 @@ A tone sighted C times within 24 frames of its first sighting (confirmed, or ign
 
 - A burst's own preamble lines and data spectrum give no detection while it is screened, whether the burst has a context, was dropped or was ignored, and whatever its record.
 - A burst that starts within that reach with less than about a quarter of the confirmed burst's carrier power is not detected while it is screened, and no counter records the loss.
-- A burst within the merge radius of a tone that is still seen merges into that tone's entry and is not detected, as before the screen.
+- A burst within the merge radius of a tone that is still seen merges into that tone's entry and is not detected.
 - With more than 48 screens due at once, a later confirmation loads none.
 - A burst at the confirmed burst's carrier power or above, on its preamble line, gets exactly one detection and one record. While the two bursts overlap, the status and payload of both records are not specified.

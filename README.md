@@ -103,7 +103,7 @@ The default build synthesizes to about 246,000 cells, so it is laid out unit by 
 - A UW setting that starts with the last preamble symbol matches in full one beat early and is taken there, so `decode-uw-one-beat-early-bpsk-4800` of `model-decode` ends as LOST at its first pilot block. The preamble tail test that turned this lock away is gone, so with a payload of 256 data symbols or fewer such a setting would give an OK record one symbol off.
 - The capacity tests (`test-top-capacity`, `-capacity-close`, `-capacity-open`, `-capacity-two-frames`) and `test-top-shoulder-neighbour` check records against the model but not their payload, and only the last two check status, for OVERRUN alone. Their carriers overlap, so their locked records hold wrong payloads, and 22 of the 32 records of `test-top-capacity-two-frames` are NO_UW.
 - Two carriers 300 Hz apart give one detection and one record, so one burst is always lost. At 600 Hz both are lost at most phases when they sit on bin centres and at every phase midway between bins, and no counter records the loss (`model-adjacent`). In `test-top-adjacent-bins` one of the two OK records at 600 Hz has about half its bits wrong. Block and model agree.
-- With 32 bursts a carrier seen in nine frames can be hidden by a neighbour's preamble line and get neither a record nor a drop, and after a burst's entry has aged out the overlapping data spectra of several neighbours can sum to more than its own S and give it a second record. `model-capacity-close` with 400 further seeds passes 401, 400 and 397 of 401 runs in the grid at starts within 2, 4 and 6 frames, and 401, 401 and 400 of 401 in the comb, with 3 runs of the 2,406 losing a burst and 3 giving a burst two records, against 6 before the screen (`doc/architecture.rst`, Allocator).
+- With 32 bursts a carrier seen in nine frames can be hidden by a neighbour's preamble line and get neither a record nor a drop, and after a burst's entry has aged out the overlapping data spectra of several neighbours can sum to more than its own S and give it a second record. `model-capacity-close` with 400 further seeds passes 401, 400 and 397 of 401 runs in the grid at starts within 2, 4 and 6 frames, and 401, 401 and 400 of 401 in the comb, with 3 runs of the 2,406 losing a burst and 3 giving a burst two records (`doc/architecture.rst`, Allocator).
 - The screen of a confirmed burst (`doc/architecture.rst`, Allocator) has limits. A burst that starts within 11/16 of a confirmed burst's symbol rate of its tone with less than about a quarter of its power is not detected while the screen lasts, and no counter shows it. That also covers a 2,400-baud burst 3,240 Hz to 3,300 Hz from a 4,800-baud one, partly outside that burst's band. A carrier below about a third of a confirmed neighbour's power that starts well after the neighbour's confirmation loses the rise and fall frames of its four-frame sum to the screen and can miss C. The design reviews showed this on their own stand-in models (K3 and K18 in `doc/design_review.rst`), and no make target measures it. The end frame comes from the segment's payload length, so a burst longer than that is unscreened after it, and with more than 48 screens due at once a later confirmation loads none.
 - A burst on another burst's preamble line that starts after the line's own entry takes that entry's first sighting and start estimate, up to about 90 symbols before its carrier, and its record is then likely NO_UW. In `model-busy-line` (a known issue) 5 of 5,008 runs fail, all OQPSK 2,400-baud bursts B starting 6 or 8 frames into A's line: A's data spectrum keeps B's bin near a passing bin from A's start, so B's floor thaws at the freeze limit of 48 frames and B sinks into it before its sightings reach C.
 - Noise alone still gives a scanner peak after learning in about one run of 30 (0.0034 peaks per frame in the 18 frames after learning, `scanner-noise`). A single peak is never confirmed, and no detection has come of it (`false-sync`).
