@@ -21,13 +21,15 @@ gold-nomatch state_d
 [collect *]
 join *
 
-# Induction first, except on the two widest partitions and on slow_hits. The two copies of
+# Induction first, except on the three widest partitions and on slow_hits. The two copies of
 # slow_hits are the same adders and compares, which induction left open at the one-hour limit and
-# the PDR strategy proves in about a second.
+# the PDR strategy proves in about a second. Induction on the screen table's next state ran for
+# over half an hour without a result.
 [strategy sat]
 use sat
 depth 5
 noapply cbd_allocator.tones_d
+noapply cbd_allocator.screens_d
 noapply cbd_allocator.match
 noapply cbd_allocator.slow_hits
 
