@@ -650,7 +650,7 @@ Idle control
 
 The unit domains, the register banks, the RAM enables, the wake-up terms and the assertions below are built. ``cbd_idle_ctrl`` holds the gates of the ``sched``, ``front``, ``back``, ``sync``, ``record`` and ``alloc`` domains, and the scanner holds the gates of ``scan``, ``engine``, ``fft`` and ``bins``. Every bank has its own gate fed from ``clk_i`` (the units on a domain clock take it as ``free_clk_i``), and ``cbd_top`` drives ``test_en_i`` of every gate from ``gate_test_en``. The ring runs on ``clk_i``.
 
-We hold the idle power requirement with the band arriving at the nominal 76.8 ksps. ``make power`` simulates the netlist of ``make synth`` and reads the dumps in OpenSTA at the typical corner (1.20 V, 25 C). The empty band is samples 1,024 to 2,943 of ``test-top-capacity``, before its first burst starts, and the 32-burst load is 256 samples of the same test from 1,024 samples after all 32 contexts are busy. The empty band draws 1.72 mW against 15.75 mW for the load, which is 10.9% where the limit is 20%. The noise test, whose samples arrive at about 64 cycles per sample, thirteen times the nominal rate, gives 4.26 mW (27.1%) over the same window. That is a stress figure and is not held to the limit.
+We hold the idle power requirement with the band arriving at the nominal 76.8 ksps. ``make power`` simulates the netlist of ``make synth`` and reads the dumps in OpenSTA at the typical corner (1.20 V, 25 C). The empty band is samples 1,024 to 2,943 of ``test-top-capacity``, before its first burst starts, and the 32-burst load is 256 samples of the same test from 1,024 samples after all 32 contexts are busy. The empty band draws 1.77 mW against 15.96 mW for the load, which is 11.1% where the limit is 20%. The noise test, whose samples arrive at about 64 cycles per sample, thirteen times the nominal rate, gives 4.35 mW (27.2%) over the same window. That is a stress figure and is not held to the limit.
 
 ================  ==========  ==========  =========================================================
 Unit              Empty band  Load        Main part of the empty band

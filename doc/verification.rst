@@ -758,15 +758,15 @@ No window holds a record, so each run goes on past its window until a record has
 =================================  ==========  ==========  ===========  ===============================
 Case                               Cycles      Power (mW)  Of the load  First record matched, at sample
 =================================  ==========  ==========  ===========  ===============================
-32-burst load                      213,248     15.75       100%         7,041 (LOST)
-empty band                         1,599,360   1.72        10.9%        7,041 (LOST)
-empty band near the scanner rate   160,546     4.26        27.1%        11,923 (OK)
+32-burst load                      213,248     15.96       100%         7,105 (NO_UW)
+empty band                         1,599,360   1.77        11.1%        7,105 (NO_UW)
+empty band near the scanner rate   160,546     4.35        27.2%        11,923 (OK)
 =================================  ==========  ==========  ===========  ===============================
 
-These are the figures of ``make power``. The three netlist runs took 47 CPU minutes together (about 21 for each run of the capacity test and 5 for the noise test), and 57 minutes of wall time at ``-j3`` on a shared machine with a load average of 23 to 36 on 8 cores. OpenSTA took 3 to 13 CPU minutes for each dump.
+These are the figures of ``make power`` on the netlist with the allocator's screen table, which took 51 minutes of wall time on one core of a loaded machine. Before it, the three netlist runs took 47 CPU minutes together (about 21 for each run of the capacity test and 5 for the noise test), and 57 minutes of wall time at ``-j3`` on a shared machine with a load average of 23 to 36 on 8 cores. OpenSTA took 3 to 13 CPU minutes for each dump.
 
 The netlist has no clock tree, so the clock port and each clock gate drive their whole domain from one pin, with transitions of several nanoseconds. OpenSTA caps the activity of a pin at the inverse of its transition, which would hold the clock far below its rate. The clock pins of every cell and macro are therefore given a transition of 0.2 ns, as a built tree would have. The target fails when a run lacks the opening, closing or stop line of its dump, shows an error, or has no record matched after the dump opened, when any pin lacks activity from the dump or sits at the cap of its transition, when the report lacks a group row or the breakdown by unit, when the units do not add up to the total within 1%, or when the ratio is above 20%.
 
 The simulation has zero delay, so glitches are missing from the combinational power. Closing a dump sets every net unknown, which OpenSTA counts as half a transition on each pin. That adds at most 150 transitions per second to a pin in the load window and is left in. The dumps are large (11.2 GB for the load, 5.0 GB for the empty band and 2.1 GB for the stress case), so the build folder needs about 20 GB.
 
-The dumps take a functional model of the clock gate cell (``dv/models/sg13g2_slgcp_1.sv``), because the nets inside the PDK's model toggle with the clock in each of the 702 gate cells of the netlist. ``make power-gate-model`` runs the noise test on the netlist twice over two scanner frames (samples 1,024 to 1,279, 21,530 cycles), once with each model, and compares the four pins (``CLK``, ``GATE``, ``SCE``, ``GCLK``) of every gate cell cycle by cycle. No pin differs in any cycle. The scanner engine works in this window, and its gates passed 11,344 (``engine``), 9,244 (``fft``) and 2,102 (``bins``) clock edges. Only 11 of the 702 gates pass an edge in the window, so the pipeline gates are compared only while closed. Both runs went on to the test's first record, which matched the model. The two runs and the comparison took 15 CPU minutes. We checked that the comparison can fail: in a copy of the functional dump with one value of the ``fft`` gate's ``GCLK`` flipped, it reports that pin in one cycle.
+The dumps take a functional model of the clock gate cell (``dv/models/sg13g2_slgcp_1.sv``), because the nets inside the PDK's model toggle with the clock in each of the 750 gate cells of the netlist. The comparison below ran on the netlist before the allocator's 48 screen slots got their gates, when it held 702, and was not run again. ``make power-gate-model`` runs the noise test on the netlist twice over two scanner frames (samples 1,024 to 1,279, 21,530 cycles), once with each model, and compares the four pins (``CLK``, ``GATE``, ``SCE``, ``GCLK``) of every gate cell cycle by cycle. No pin differs in any cycle. The scanner engine works in this window, and its gates passed 11,344 (``engine``), 9,244 (``fft``) and 2,102 (``bins``) clock edges. Only 11 of the 702 gates pass an edge in the window, so the pipeline gates are compared only while closed. Both runs went on to the test's first record, which matched the model. The two runs and the comparison took 15 CPU minutes. We checked that the comparison can fail: in a copy of the functional dump with one value of the ``fft`` gate's ``GCLK`` flipped, it reports that pin in one cycle.

@@ -81,7 +81,7 @@ The default build synthesizes to about 246,000 cells, so it is laid out unit by 
 | routed netlist of each unit equal to its RTL | proved | 9 of 9 proved (the back in about 60 s, the others in about 1 to 35 s) | `pnr`, `equivalence` |
 | synthesized netlist, modes test at 4,800 baud | every record word | 3 records (BPSK, QPSK, OQPSK) matched word for word in 936,065 cycles | `gatesim-modes-4800` |
 | netlist started from X, control outputs after reset | known in every cycle | known in each of 587,191 cycles after reset, with a write in the first cycle and one QPSK burst whose record matched | `gatesim-x-start` |
-| empty band (capacity test, samples 1,024 to 2,943) over the 32-burst load (256 samples with 32 contexts busy), nominal sample rate, typical corner, netlist activity | 20% | 10.8% (1.72 of 15.90 mW), and 27.1% (4.30 mW) at about 64 cycles per sample in the noise test, a stress case not held to the limit | `power` |
+| empty band (capacity test, samples 1,024 to 2,943) over the 32-burst load (256 samples with 32 contexts busy), nominal sample rate, typical corner, netlist activity | 20% | 11.1% (1.77 of 15.96 mW), and 27.2% (4.35 mW) at about 64 cycles per sample in the noise test, a stress case not held to the limit | `power` |
 | pipeline domains enabled with no context busy, noise test | 0 | 0 cycles (scanner frame control and engine open about 55% of the cycles at the test's sample rate) | `test-top-noise` |
 | RTL lines and branches over the top-level tests | 90% each, every cover point hit | 99.1% of lines and 97.0% of branches over the 41 top-level tests of the default build, 114 points excluded with reasons and 92 that Verilator does not count left out, 40 of 40 cover points hit | `coverage` |
 | scheduler proofs, 4 and 2 contexts | proved | tokens and grant bound by k-induction (depth 4), abort point and start samples by k-induction (depth 2) | `formal-scheduler` |
@@ -114,7 +114,7 @@ The default build synthesizes to about 246,000 cells, so it is laid out unit by 
 - Each unit is laid out and timed alone against a budget of 30% of the period on each port, so a path through two units is timed whole only in `synth`, and wires between units are not timed. `make pnr` does not check the power grid (a check by hand found every shape connected), IR drop is not analysed, and the flow stops at the routed netlist, with no GDS merge, DRC or LVS in KLayout. The SRAM Liberty files of the fast corner are characterized at -55 C, the cells at -40 C.
 - The frame sync and the scanner are synthesized for layout in the synthesis tool's provable mode. For the frame sync it costs about 16% in cells and 3.4 ns of setup slack at the slow corner, and a build without it has not been tried since the store fix. The scanner is smaller and faster in that mode. The mode does not guarantee a proof after a change of the RTL. The proofs match registers freely and compare the SRAM macros at their pins.
 - The three frequency-estimate jobs per burst take up to 718 cycles at 4,800 baud and 677 at 2,400, above the pipeline rate of 688 and 672, and a job that closes a timing window before the set takes 715 at 4,800 baud (at most about six per burst). `test-top-capacity` still meets its catch-up target.
-- At about 64 cycles per sample, thirteen times the nominal sample rate, the empty band draws 27.1% of the 32-burst load (4.30 mW, `power`), with the scanner at 2.85 mW of it. The requirement is held at the nominal rate, where it is met, so this is reported as a stress figure. The gating that could still lower it (the scanner's FFT registers by phase, the bin pass's replay stores and the ring's flops on the free clock) is not built.
+- At about 64 cycles per sample, thirteen times the nominal sample rate, the empty band draws 27.2% of the 32-burst load (4.35 mW, `power`), with the scanner at 2.84 mW of it. The requirement is held at the nominal rate, where it is met, so this is reported as a stress figure. The gating that could still lower it (the scanner's FFT registers by phase, the bin pass's replay stores and the ring's flops on the free clock) is not built.
 - Power is read from a zero-delay simulation of the netlist before layout, so glitches are missing, there are no parasitics, and the clock pins are given a 0.2 ns transition in place of a clock tree. The power runs dump with a functional model of the clock-gate cell, which `power-gate-model` matched pin for pin with the PDK's model over 21,530 cycles in which the scanner engine works, but in that window only 11 of the 702 gates pass a clock edge, so the pipeline gates are compared only while closed. The noise test's check of the closed domains is not run on the netlist.
 - The elaboration check warns of registers on a gated clock that read registers of the same edge. Every register it names is a term of a clock enable, which the gate latches while the clock is low, but the warnings have not been examined one by one. In each of the four builds the check also reports that its search for races at clocks, gates and asynchronous controls ran out of work, so that search is unfinished. `elab` fails only on latches, loops and undriven or multiply driven nets, and the unfinished search does not fail it.
 - Flop RAM rows are gated only in arrays of 4,096 bits or less, and the bank hold checks are compiled only in the runs with the gates forced open (`test-top-banks-open-*`). The proofs use a clock gate that passes every edge, so they cover the hold multiplexers but not the gate enables. The cover points of the gating in `cbd_top` are counted only in the coverage build.
