@@ -421,7 +421,7 @@ The faults were planted by hand in copies under ``build/`` and run with the boun
 
 The two planted faults with an equivalent disposition, m12 in the carrier loop and m16 in the allocator, are proved with EQY on the default build of their unit (``make mutant-proof-m12``, ``make mutant-proof-m16``). Each proof compares a snapshot of ``rtl/`` with a copy of it that carries the row, planted by ``formal/mutants/plant.py``.
 
-In the m16 proof both sides start from their own reset state, and the allocator reads the proofs' clock gate with ``clk_i`` and ``free_clk_i`` clocked alike. The row changes only the reset value of ``free_hit_q``, so ``free_hit_q`` and the state machine are kept out of the match points, and every partition that reads ``free_hit_q`` holds both copies of the state machine. The ``slow_hits`` partition is two copies of the same adders and compares. Induction left it open at the one-hour limit, so that partition skips induction and goes straight to the PDR strategy, which proves it in about a second. The next-state partitions of the tone table and the screen table (``tones_d``, ``screens_d``) and the merge compare skip induction too. Induction on ``screens_d`` ran for 38 minutes without a result.
+In the m16 proof both sides start from their own reset state, and the allocator reads the proofs' clock gate with ``clk_i`` and ``free_clk_i`` clocked alike. The row changes only the reset value of ``free_hit_q``, so ``free_hit_q`` and the state machine are kept out of the match points, and every partition that reads ``free_hit_q`` holds both copies of the state machine. The ``slow_hits`` partition is two copies of the same adders and compares. Induction left it open at the one-hour limit, so that partition skips induction and goes straight to the PDR strategy, which proves it in about a second. The next-state partitions of the tone table and the screen table (``tones_d``, ``screens_d``) and the merge compare skip induction too. Induction on ``screens_d`` ran for 38 minutes without a result. With PDR the whole m16 proof took 13.7 minutes on two threads, 10 of them on ``tones_d``.
 
 Coverage
 --------

@@ -88,7 +88,7 @@ The default build synthesizes to about 246,000 cells, so it is laid out unit by 
 | record unit proof, 4 contexts | proved | order, whole records, release and no loss, bounded to 24 cycles | `formal-record` |
 | allocator ownership proof, 4 contexts | proved | k-induction passes at depth 6 | `formal-allocator` |
 | allocator reachability, 4 contexts | each cover reached | expiry at step 13, allocation at 52, release at 55 of depth 60, with the settings held | `formal-allocator-cover` |
-| 30 planted faults, drawn once across the units | each killed, proved equivalent or at most two waived | 26 killed, m12 and m16 proved equivalent (about 3 and 6 minutes), m05 and m30 waived | `mutants` |
+| 30 planted faults, drawn once across the units | each killed, proved equivalent or at most two waived | 26 killed, m12 and m16 proved equivalent (about 3 and 14 minutes), m05 and m30 waived | `mutants` |
 | front stage, cycles per 64-sample job | about 672 | 642 | `test-front` |
 | back stage, cycles per loop job, 4,800 / 2,400 baud | 688 / 640 | 679 / 631, 681 / 633 before the timing set, 715 / 669 in a job that closes a timing window and 718 / 677 in the three frequency-estimate jobs | `test-back-4800`, `test-back-2400` |
 | frame sync, cycles per symbol step | about 78 (a 631-cycle job of 8 steps) | jobs of four symbols take 34 cycles on average and 119 at most | `test-frame-sync` |
