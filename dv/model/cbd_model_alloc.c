@@ -20,7 +20,7 @@
 
 typedef struct tone_entry {
   int state, tone, rate, ctx, confirm_after, seen; /* seen: frames with a sighting */
-  int screened;                                     /* has loaded its screen */
+  int screened;                                     /* has reached C sightings */
   long long first, last, start, power;
 } tone_entry;
 
