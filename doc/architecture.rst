@@ -185,9 +185,9 @@ Confirmation replaces any merge rule around f +- Rs/2. The alternating preamble 
 
 The count alone does not keep a burst's own spectrum out. Right after the preamble, the bins beside a line hold the falling edge of the burst's data spectrum, which passes the peak tests now and then, so one to three edge peaks can complete the line's entry. After a burst's own entry has aged out, its data spectrum, or its carrier after a gap of three frames, can also be sighted C times on its own. Such a context would demodulate the burst off its carrier, and some position in the payload can pass the UW test, so a record of a carrier never sent could end OK. The screen keeps these peaks out of the table for as long as the burst lasts, whether the burst got a context, was dropped or was ignored, and whatever its record:
 
-- A burst's preamble lines and data spectrum lie within 0.675 Rs of its carrier, and each of their peaks holds a small part of its power, because a 32-symbol line shows in a four-frame sum for only a few frames and the data spectrum spreads over about 22 bins at 4,800 baud and 11 at 2,400. On the model without the screen, the sightings of the extra entries of single bursts (``model-lone-bursts``) lay at a median of 0.11 (lines) to 0.22 (data spectrum) of the carrier's S, and at most 0.52.
-- The sightings of real carriers before their confirmation in the capacity runs (grid and comb, starts within 2 and 6 frames, 101 seeds each) never fell below 0.348 of the S of a confirmed entry within reach, and 0.39 in the comb, where a BPSK carrier lies beside carriers of twice its power. A threshold of a half would cut 8% to 13% of those sightings, and one of an eighth left 10 of 54 extra entries with C sightings.
-- The screen is kept apart from the tone's entry, which merges its own carrier for as long as it is seen and ages out as before, so a steady tone is never allocated again, and a later burst on the same tone, or one after a carrier that stopped early, starts an entry of its own when its S is a quarter of the first one's or more. A TRACKED entry ages out only after six frames without a sighting, so a carrier hidden for three to six frames right after its confirmation, as by a neighbour's data spectrum, is not confirmed a second time.
+- A burst's preamble lines and data spectrum lie within 0.675 Rs of its carrier, and each of their peaks holds a small part of its power, because a 32-symbol line shows in a four-frame sum for only a few frames and the data spectrum spreads over about 22 bins at 4,800 baud and 11 at 2,400. In traces of ``model-lone-bursts`` on the model without the screen (the trace code is not in the repository), the sightings of the extra entries of single bursts lay at a median of 0.11 (lines) to 0.22 (data spectrum) of the carrier's S, and at most 0.52.
+- In traces of ``model-capacity-close`` in the same way (grid and comb, starts within 2 and 6 frames, 101 seeds each), the sightings of real carriers before their confirmation never fell below 0.348 of the S of a confirmed entry within reach, and 0.39 in the comb, where a BPSK carrier lies beside carriers of twice its power. A threshold of a half would cut 8% to 13% of those sightings, and one of an eighth left 10 of 54 extra entries with C sightings.
+- The screen is kept apart from the tone's entry, which merges its own carrier for as long as it is seen and ages out by its last sighting, so a steady tone is never allocated again, and a later burst on the same tone, or one after a carrier that stopped early, starts an entry of its own when its S is a quarter of the first one's or more. A TRACKED entry ages out only after six frames without a sighting, so a carrier hidden for three to six frames right after its confirmation, as by a neighbour's data spectrum, is not confirmed a second time.
 - A carrier on another burst's preamble line beats with the line in its own bin, so its S can fall under the screen for a few frames. The screened peaks keep its PENDING entry from ageing, so it keeps the sightings it has.
 
 The screen has these limits:
