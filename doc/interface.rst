@@ -163,7 +163,7 @@ Address       Name                Access  Reset         Fields
 0x11C         ``CNT_REC_NOUW``    RO      0             records with status NO_UW
 0x120         ``CNT_REC_OVR``     RO      0             records with status OVERRUN
 0x124         ``CNT_SLIP``        RO      0             records with the pilot slip field set
-0x128         ``CNT_IGNORED``     RO      0             new tones seen while allocation is disabled
+0x128         ``CNT_IGNORED``     RO      0             new tones seen while allocation is disabled, and tones confirmed while it is disabled or out of band
 0x12C         ``CNT_EXPIRED``     RO      0             pending tones that aged out unconfirmed
 0x130         ``CNT_TONE_FULL``   RO      0             new tones with the tone table full
 0x134         ``CNT_SCAN_LATE``   RO      0             late frames
