@@ -697,7 +697,7 @@ The longest jobs are now the coverage runs of ``test-top-stall-ring`` (11.1 mill
 
 With 115 CPU minutes the test command needs at least 57 minutes on two cores, and we expect about 59 (an estimate, not a measurement). That is at the limit of 60 minutes and leaves no room for the seven top-level tests still to come, each of which adds a run in the simulator and one in the coverage model (about 3 CPU minutes for a test of 4 million cycles at 64 cycles per sample). The whole of ``.ci/run`` was not timed on two or on eight cores after these changes, because on the loaded machine such a run would not have ended in the time we had. On eight cores we expect 17 to 20 minutes on an idle machine, set by the model build (about 2 minutes) and the longest coverage run. The run of ``.ci/run`` on eight cores before the changes took 1,606 s.
 
-The ``.ci/run`` of commit 33edac3, with the ten top-level tests added since (late frames, the tone table twice and its reset, the interrupts, the slip field, the overrun tests, the frame-tick write and the half-symbol test), passed on a clean clone with an empty HOME in 1,128 s on the 8-core machine at a load average of about 7. The ``.ci/run`` of commit 62bd3d1, with ``test-top-uw-limit-low`` in two builds and ``test-top-capacity-two-frames`` as a known issue added, passed on a clean clone with an empty HOME in 4,321 s (72 minutes) held to two cores of that machine with ``taskset``. It had finished the coverage model and its 37 runs after 46 minutes. That is 12 minutes over the aim of 60 minutes on two cores. The ``.ci/run`` of commit fcd69db, with ``test-top-capacity-two-frames`` and ``test-top-shoulder-neighbour`` in the suite and the coverage set, the neighbour cases of ``scanner-neighbour`` and ``model-lone-bursts`` (a known issue) added, passed in the same way in 3,900 s (65 minutes), with 110 targets passed and 2 known issues failing. It had finished the coverage model and its 39 runs after about 50 minutes. The run of commit 9fc98c7, whose change is the model runs' shared header and build rule, passed the same way in 4,267 s (71 minutes).
+The ``.ci/run`` of commit 33edac3, with the ten top-level tests added since (late frames, the tone table twice and its reset, the interrupts, the slip field, the overrun tests, the frame-tick write and the half-symbol test), passed on a clean clone with an empty HOME in 1,128 s on the 8-core machine at a load average of about 7. The ``.ci/run`` of commit 62bd3d1, with ``test-top-uw-limit-low`` in two builds and ``test-top-capacity-two-frames`` as a known issue added, passed on a clean clone with an empty HOME in 4,321 s (72 minutes) held to two cores of that machine with ``taskset``. It had finished the coverage model and its 37 runs after 46 minutes. That is 12 minutes over the aim of 60 minutes on two cores. The ``.ci/run`` of commit fcd69db, with ``test-top-capacity-two-frames`` and ``test-top-shoulder-neighbour`` in the suite and the coverage set, the neighbour cases of ``scanner-neighbour`` and ``model-lone-bursts`` (a known issue) added, passed in the same way in 3,900 s (65 minutes), with 110 targets passed and 2 known issues failing. It had finished the coverage model and its 39 runs after about 50 minutes. The run of commit 9fc98c7, whose change is the model runs' shared header and build rule, passed the same way in 4,267 s (71 minutes). The ``.ci/run`` of commit 2a239ed, with the allocator's screen table, ``test-top-lone-line`` and ``test-top-busy-line`` in the suite and the coverage set, the screen cases of ``test-allocator``, ``model-lone-bursts-no-uw`` and ``model-busy-line`` (a known issue), and an m16 proof of about 14 minutes, passed the same way in 3,921 s (65 minutes), with 114 targets passed and 2 known issues failing (``model-decode-oqpsk-timing-step``, ``model-busy-line``). The commits after it change documents and a comment only.
 
 Invariants
 ----------

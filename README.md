@@ -125,7 +125,7 @@ The default build synthesizes to about 246,000 cells, so it is laid out unit by 
 - A pilot check waits for the next symbol beat, so a burst whose pilot block ends in the last job before the input stops stays busy until more samples arrive.
 - Planted faults m05 and m30 (reset values in the Es/N0 engine and the carrier estimate) are waived on reasoning about the RTL, not proved.
 - The gate-level runs have no timing annotation and no clock tree. The RTL modules' own assertions are not in the netlist, only two top-level tests run on it, and the reduced builds are not synthesized (`gatesim`).
-- The branches of `cbd_regs` (85.7%) and `cbd_ram_row` (50%) are below 90% each, because the hold arms of gated register banks run only when a gate passes an edge without a write, as in the runs with the gates forced open, which are not in the coverage set. Verilator gives no counter to 92 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. `.ci/run` of commit fcd69db took 3,900 s (65 minutes) on a clean clone with an empty HOME, held to two cores of the 8-core machine, and that of 9fc98c7, which changes only how the model runs are built, took 4,267 s (71 minutes). Both are above the aim of 60 minutes and below the limit of 120. The coverage runs took the first 50 minutes of it.
+- The branches of `cbd_regs` (85.7%) and `cbd_ram_row` (50%) are below 90% each, because the hold arms of gated register banks run only when a gate passes an edge without a write, as in the runs with the gates forced open, which are not in the coverage set. Verilator gives no counter to 92 RTL points (blocks left by a return, and functions of continuous assignments counted only at start-up). The summary leaves them out and `build/coverage/unmeasured.tsv` lists them. `test-top-random-start` and the runs with the gates forced open are not part of the coverage runs. `.ci/run` of commit 2a239ed took 3,921 s (65 minutes) on a clean clone with an empty HOME, held to two cores of the 8-core machine, with 114 targets passed and 2 known issues failing. That is above the aim of 60 minutes and below the limit of 120.
 - A coverage run counts as passed with fewer than 200 assertion errors, because the coverage build lets the testbench reach its PASSED line after an assertion fails. In that build the valid and ready hold checks fire a few times around the resets of `test-top-reset-traffic` (4) and `test-top-reset-overrun` (10), where the simulator reports none. Verilator tests `disable iff` only at the edges of the assertion's own clock, and a gated domain has no edge while it is in reset, so an attempt begun at the domain's last edge before the reset is judged at its first edge after it. IEEE 1800 (16.12) disables such an attempt, because the reset was asserted during it. A module of a latch clock gate, one flop with an asynchronous reset and `v |=> v` shows this in Verilator 5.052 and not in the simulator. The same tests in `make test` fail on any assertion.
 - The top-level tests on the PDK's SRAM macro and clock-gate cell models (`test-top-macros-modes-4800`, `-modes-2400` and `-capacity`) run as `make test-macros`, outside `make test` and CI. They read a copy of the PDK cell models without specify blocks, because the cell's zero-delay module paths made them slow even with the simulator's option that drops specify blocks. All three passed, with the same record digests as the RTL runs, in 12, 20 and 105 minutes on a loaded machine, but on the RTL before the scanner's engine clock was split. The gate-level runs (`gatesim`) still read the PDK models as shipped.
 
